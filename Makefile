@@ -1,0 +1,45 @@
+# Cookstown-OFDM receive engine
+
+BUILD ?= build
+PYTHON ?= python3
+BUILDS := small large
+TOP := ck_ofdm_rx
+
+include tools/tools.mk
+
+TESTS :=
+include $(sort $(wildcard dv/units/*/unit.mk))
+include $(wildcard dv/top/top.mk)
+
+.PHONY: all lint lint-verilator lint-slang test elab clean $(TESTS)
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+# Lint every shipped build with Verilator
+lint-verilator:
+	@for build in $(BUILDS); do \
+	  echo "lint: verilator $$build"; \
+	  verilator --lint-only -Wall --top-module $(TOP) -f rtl/$(TOP)_$$build.f rtl/lint_waivers.vlt || exit 1; \
+	done
+
+# Lint every shipped build with slang
+lint-slang:
+	@for build in $(BUILDS); do \
+	  echo "lint: slang $$build"; \
+	  slang --top $(TOP) -Weverything -f rtl/$(TOP)_$$build.f || exit 1; \
+	done
+
+# Elaborate every shipped build with the synthesis tool's checks
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for build in $(BUILDS); do \
+	  echo "elab: $$build"; \
+	  $(ELAB_CMD) rtl/$(TOP)_$$build.f || exit 1; \
+	done
+
+test: $(TESTS)
+
+clean:
+	rm -rf $(BUILD)
