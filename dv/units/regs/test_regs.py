@@ -1,0 +1,399 @@
+"""Register file tests written from the register map document."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+
+from regmap import RegisterMap
+
+REGS = RegisterMap()
+NUM_ANT = 1
+
+
+class Apb:
+    """APB4 master driving the harness ports."""
+
+    def __init__(self, dut):
+        self.dut = dut
+
+    async def access(self, address, data=0, write=False, strobe=0xF):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.pwrite.value = int(write)
+        dut.paddr.value = address
+        dut.pwdata.value = data
+        dut.pstrb.value = strobe if write else 0
+        await FallingEdge(dut.clk)
+        dut.penable.value = 1
+        waits = 0
+        while True:
+            await Timer(1, unit="ps")
+            if int(dut.pready.value):
+                break
+            await FallingEdge(dut.clk)
+            waits += 1
+            assert waits < 4, f"no pready for address {address:#x}"
+        result = (int(dut.prdata.value), int(dut.pslverr.value), waits)
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.psel.value = 0
+        dut.penable.value = 0
+        return result
+
+    async def read(self, address):
+        data, error, _ = await self.access(address)
+        return data, error
+
+    async def write(self, address, data, strobe=0xF):
+        _, error, _ = await self.access(address, data, True, strobe)
+        return error
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.psel.value = 0
+    dut.penable.value = 0
+    dut.pwrite.value = 0
+    dut.paddr.value = 0
+    dut.pwdata.value = 0
+    dut.pstrb.value = 0
+    dut.events.value = 0
+    dut.saturated.value = 0
+    dut.result_valid.value = 0
+    dut.result_value.value = 0
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    return Apb(dut)
+
+
+async def pulse_events(dut, mask, saturated=0):
+    await FallingEdge(dut.clk)
+    dut.events.value = mask
+    dut.saturated.value = saturated
+    await FallingEdge(dut.clk)
+    dut.events.value = 0
+    dut.saturated.value = 0
+
+
+def valid_pilots():
+    bins = [12 * n + 8 for n in range(8)] + [512 - 12 * n - 8 for n in range(8)]
+    return bins
+
+
+async def load_pilots(apb, bins):
+    for index, bin_number in enumerate(bins):
+        assert await apb.write(REGS.REG_PILOT(index), bin_number | (index % 4) << REGS.PILOT_QPSK_SHIFT) == 0
+
+
+@cocotb.test()
+async def reset_values(dut):
+    """Every register reads its documented reset value."""
+    apb = await start(dut)
+    expected = {
+        REGS.REG_ID: (REGS.ID_MAGIC << REGS.ID_MAGIC_SHIFT) | (1 << REGS.ID_VERSION_SHIFT) | NUM_ANT,
+        REGS.REG_CTRL: 0,
+        REGS.REG_COMMIT: 0,
+        REGS.REG_STATE: 0,
+        REGS.REG_STATUS: 0,
+        REGS.REG_IRQ_EN: 0,
+        REGS.REG_IRQ_PENDING: 0,
+        REGS.REG_PKT: ((1 << NUM_ANT) - 1) << REGS.PKT_ANT_MASK_SHIFT | 8 << REGS.PKT_NUM_DATA_SHIFT,
+        REGS.REG_FFT: 0x155,
+        REGS.REG_TIMING0: 32 | 16 << REGS.TIMING0_BACKOFF_SHIFT | 16 << REGS.TIMING0_TOL_SHIFT
+        | 64 << REGS.TIMING0_PEAK_SHIFT,
+        REGS.REG_TIMING1: (-32 & 0xFFF) | 256 << REGS.TIMING1_LEN_SHIFT,
+        REGS.REG_TRACK: 0,
+        REGS.REG_EQ: 0,
+        REGS.REG_SMOOTH: 0,
+        REGS.REG_DET0: 128 | 32 << REGS.DET0_PLATEAU_HOLD_SHIFT | 64 << REGS.DET0_CONFIRM_FRAC_SHIFT,
+        REGS.REG_DET1: 512 | 2048 << REGS.DET1_FALL_TIMEOUT_SHIFT,
+        REGS.REG_RES_COARSE: 0,
+        REGS.REG_RES_THETA1: 0,
+        REGS.REG_RES_SLIPS: 0,
+        REGS.REG_CNT_CLEAR: 0,
+    }
+    for half in range(5):
+        for tap in range(5):
+            expected[REGS.REG_SMOOTH_TAP(half, tap)] = 0x200 if tap == 0 else 0
+    for counter in (0, 1, 2, 3, 4, 5, 8, 9, 10, 11):
+        expected[REGS.REG_CNT(counter)] = 0
+    for address, value in expected.items():
+        data, error = await apb.read(address)
+        dut._log.info(f"reset value of {address:#05x}: {data:#010x}")
+        assert error == 0, f"read of {address:#x} gave pslverr"
+        assert data == value, f"{address:#x} reads {data:#x}, expected {value:#x}"
+    assert int(dut.enable.value) == 0
+    assert int(dut.irq.value) == 0
+
+
+@cocotb.test()
+async def unmapped_and_read_only(dut):
+    """Unmapped addresses and writes to read-only registers give pslverr and change nothing."""
+    apb = await start(dut)
+    for address in (0x01C, 0x03C, 0x0A4, 0x0C8, 0x120, 0x158, 0x15C, 0x170, 0x420, 0x680, 0x740, 0xFFC, 0x022):
+        data, error = await apb.read(address)
+        assert error == 1 and data == 0, f"read of unmapped {address:#x}"
+        assert await apb.write(address, 0xFFFFFFFF) == 1, f"write of unmapped {address:#x}"
+    before, _ = await apb.read(REGS.REG_ID)
+    for address in (REGS.REG_ID, REGS.REG_STATE, REGS.REG_IRQ_PENDING, REGS.REG_RES_COARSE,
+                    REGS.REG_RES_FAIL, REGS.REG_CNT(0), REGS.REG_CNT(REGS.CNT_SAT(0))):
+        assert await apb.write(address, 0x12345678) == 1, f"write of read-only {address:#x} accepted"
+    after, _ = await apb.read(REGS.REG_ID)
+    assert before == after
+
+
+@cocotb.test()
+async def byte_strobes(dut):
+    """Only the bytes named by pstrb change."""
+    apb = await start(dut)
+    before, _ = await apb.read(REGS.REG_TIMING0)
+    assert await apb.write(REGS.REG_TIMING0, 0xA5A5A5A5, strobe=0b0100) == 0
+    after, _ = await apb.read(REGS.REG_TIMING0)
+    assert after == (before & ~0x00FF0000) | (0xA5A5A5A5 & 0x007F0000), f"{after:#x}"
+    assert await apb.write(REGS.REG_DET0, 0x00000011, strobe=0b0001) == 0
+    data, _ = await apb.read(REGS.REG_DET0)
+    assert data == 0x11 | 32 << 8 | 64 << 16
+
+
+@cocotb.test()
+async def tables_and_enable(dut):
+    """Tables load while disabled, refuse writes while enabled, and the pilot check gates enable."""
+    apb = await start(dut)
+    assert await apb.write(REGS.REG_SHORT_COEF(0), 0x0000000B) == 0
+    assert await apb.write(REGS.REG_LONG_COEF(REGS.LONG_COEF_WORDS - 1), 0x70000000) == 0
+    assert await apb.write(REGS.REG_LONG_QPSK(REGS.LONG_QPSK_WORDS - 1), 0x80000000) == 0
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.short_code0.value) == 0xB
+    assert int(dut.long_code511.value) == 0x7
+    assert int(dut.qpsk_code511.value) == 0x2
+
+    # Refuse enable with a pilot on DC
+    bins = valid_pilots()
+    bins[3] = 0
+    await load_pilots(apb, bins)
+    assert await apb.write(REGS.REG_CTRL, REGS.CTRL_ENABLE) == 0
+    data, _ = await apb.read(REGS.REG_CTRL)
+    status, _ = await apb.read(REGS.REG_STATUS)
+    assert data == 0 and status & REGS.STATUS_CFG_ERR, "enable accepted with a pilot on DC"
+    assert await apb.write(REGS.REG_STATUS, REGS.STATUS_CFG_ERR) == 0
+
+    # Refuse two pilots on one bin, and one outside the used band
+    for bad in ((5, valid_pilots()[4]), (6, 201), (7, 311)):
+        bins = valid_pilots()
+        bins[bad[0]] = bad[1]
+        await load_pilots(apb, bins)
+        assert await apb.write(REGS.REG_CTRL, REGS.CTRL_ENABLE) == 0
+        data, _ = await apb.read(REGS.REG_CTRL)
+        assert data == 0, f"enable accepted with pilot bins {bins}"
+
+    # Accept a valid table
+    bins = valid_pilots()
+    await load_pilots(apb, bins)
+    assert await apb.write(REGS.REG_CTRL, REGS.CTRL_ENABLE) == 0
+    data, _ = await apb.read(REGS.REG_CTRL)
+    assert data == 1
+    assert int(dut.enable.value) == 1
+    mask = int(dut.pilot_mask.value)
+    assert mask == sum(1 << b for b in bins), "pilot mask does not match the table"
+
+    # Refuse table writes while enabled
+    for address in (REGS.REG_SHORT_COEF(0), REGS.REG_LONG_COEF(5), REGS.REG_LONG_QPSK(1), REGS.REG_PILOT(2)):
+        before, _ = await apb.read(address)
+        assert await apb.write(address, before ^ 0x3) == 1, f"table write at {address:#x} accepted while enabled"
+        after, error = await apb.read(address)
+        assert error == 0 and after == before
+
+    # Disable and write again
+    assert await apb.write(REGS.REG_CTRL, 0) == 0
+    assert await apb.write(REGS.REG_PILOT(2), bins[2]) == 0
+
+
+@cocotb.test()
+async def commit_check(dut):
+    """A commit takes a valid staged set whole and refuses an invalid one."""
+    apb = await start(dut)
+    packet = REGS.PKT_CP_LONG | 1 << REGS.PKT_ANT_MASK_SHIFT | 20 << REGS.PKT_NUM_DATA_SHIFT
+    assert await apb.write(REGS.REG_PKT, packet) == 0
+    timing0 = 48 | 64 << REGS.TIMING0_BACKOFF_SHIFT | 8 << REGS.TIMING0_TOL_SHIFT | 64 << REGS.TIMING0_PEAK_SHIFT
+    assert await apb.write(REGS.REG_TIMING0, timing0) == 0
+    assert int(dut.cp_long.value) == 0, "staged value reached the committed set without a commit"
+    assert await apb.write(REGS.REG_COMMIT, REGS.COMMIT_COMMIT) == 0
+    await ClockCycles(dut.clk, 1)
+    assert int(dut.cp_long.value) == 1 and int(dut.num_data.value) == 20
+    assert int(dut.nc.value) == 48 and int(dut.backoff.value) == 64
+
+    # Change CP alone: NC + BACKOFF = 112 exceeds 65, the set is refused
+    assert await apb.write(REGS.REG_PKT, packet & ~REGS.PKT_CP_LONG) == 0
+    assert await apb.write(REGS.REG_COMMIT, REGS.COMMIT_COMMIT) == 0
+    status, _ = await apb.read(REGS.REG_STATUS)
+    assert status & REGS.STATUS_CFG_ERR
+    assert int(dut.cp_long.value) == 1 and int(dut.backoff.value) == 64, "refused set changed the committed one"
+    assert await apb.write(REGS.REG_STATUS, REGS.STATUS_CFG_ERR) == 0
+
+    # Each broken rule alone is refused
+    good = {
+        REGS.REG_PKT: 1 << REGS.PKT_ANT_MASK_SHIFT | 4 << REGS.PKT_NUM_DATA_SHIFT,
+        REGS.REG_TIMING0: 32 | 16 << REGS.TIMING0_BACKOFF_SHIFT | 16 << REGS.TIMING0_TOL_SHIFT,
+        REGS.REG_TIMING1: (-32 & 0xFFF) | 256 << REGS.TIMING1_LEN_SHIFT,
+    }
+    broken = [
+        (REGS.REG_PKT, 1 << REGS.PKT_ANT_MASK_SHIFT),
+        (REGS.REG_PKT, 4 << REGS.PKT_NUM_DATA_SHIFT),
+        (REGS.REG_PKT, 2 << REGS.PKT_ANT_MASK_SHIFT | 4 << REGS.PKT_NUM_DATA_SHIFT),
+        (REGS.REG_TIMING0, 0 | 1 << REGS.TIMING0_BACKOFF_SHIFT),
+        (REGS.REG_TIMING0, 65 | 0 << REGS.TIMING0_BACKOFF_SHIFT),
+        (REGS.REG_TIMING0, 32 | 16 << REGS.TIMING0_BACKOFF_SHIFT | 65 << REGS.TIMING0_TOL_SHIFT),
+        (REGS.REG_TIMING0, 32 | 34 << REGS.TIMING0_BACKOFF_SHIFT),
+        (REGS.REG_TIMING1, (-32 & 0xFFF) | 513 << REGS.TIMING1_LEN_SHIFT),
+        (REGS.REG_TIMING1, (-32 & 0xFFF)),
+        (REGS.REG_TIMING1, (-257 & 0xFFF) | 100 << REGS.TIMING1_LEN_SHIFT),
+        (REGS.REG_TIMING1, 256 | 100 << REGS.TIMING1_LEN_SHIFT),
+    ]
+    for address, value in good.items():
+        assert await apb.write(address, value) == 0
+    assert await apb.write(REGS.REG_COMMIT, REGS.COMMIT_COMMIT) == 0
+    await ClockCycles(dut.clk, 1)
+    assert int(dut.num_data.value) == 4 and int(dut.cp_long.value) == 0
+    for address, value in broken:
+        assert await apb.write(address, value) == 0
+        assert await apb.write(REGS.REG_COMMIT, REGS.COMMIT_COMMIT) == 0
+        status, _ = await apb.read(REGS.REG_STATUS)
+        assert status & REGS.STATUS_CFG_ERR, f"staged {address:#x} = {value:#x} was accepted"
+        assert int(dut.num_data.value) == 4 and int(dut.nc.value) == 32
+        assert await apb.write(REGS.REG_STATUS, REGS.STATUS_CFG_ERR) == 0
+        assert await apb.write(address, good[address]) == 0
+
+    # The bound of the search length is inclusive
+    assert await apb.write(REGS.REG_TIMING1, (-32 & 0xFFF) | 512 << REGS.TIMING1_LEN_SHIFT) == 0
+    assert await apb.write(REGS.REG_COMMIT, REGS.COMMIT_COMMIT) == 0
+    status, _ = await apb.read(REGS.REG_STATUS)
+    assert status & REGS.STATUS_CFG_ERR == 0
+
+
+@cocotb.test()
+async def status_counters_irq(dut):
+    """Sticky status, write-one-to-clear, counters and the interrupt."""
+    apb = await start(dut)
+    await pulse_events(dut, 0b1_0000_0101, saturated=0b1)
+    status, _ = await apb.read(REGS.REG_STATUS)
+    assert status == REGS.STATUS_DETECT | REGS.STATUS_SYNC_FAIL
+    assert int(dut.irq.value) == 0
+    assert await apb.write(REGS.REG_IRQ_EN, REGS.STATUS_SYNC_FAIL) == 0
+    await ClockCycles(dut.clk, 1)
+    assert int(dut.irq.value) == 1
+    pending, _ = await apb.read(REGS.REG_IRQ_PENDING)
+    assert pending == REGS.STATUS_SYNC_FAIL
+    assert await apb.write(REGS.REG_STATUS, REGS.STATUS_SYNC_FAIL) == 0
+    await ClockCycles(dut.clk, 1)
+    assert int(dut.irq.value) == 0
+    status, _ = await apb.read(REGS.REG_STATUS)
+    assert status == REGS.STATUS_DETECT
+
+    counts = {REGS.CNT_DETECT: 1, REGS.CNT_SYNC_FAIL: 1, REGS.CNT_SAT(0): 1}
+    for _ in range(5):
+        await pulse_events(dut, 0b0_0001_0010)
+    counts[REGS.CNT_FALSE_TRIG] = 5
+    counts[REGS.CNT_DROP] = 5
+    for counter in (0, 1, 2, 3, 4, 5, 8):
+        data, _ = await apb.read(REGS.REG_CNT(counter))
+        assert data == counts.get(counter, 0), f"counter {counter} reads {data}"
+
+    # Clear and count in the same cycle: the counter reads 1, and the sticky bit stays set
+    dut.events.value = 0
+    apb_task = cocotb.start_soon(apb.access(REGS.REG_CNT_CLEAR, 1 << REGS.CNT_FALSE_TRIG, True))
+    await RisingEdge(dut.penable)
+    dut.events.value = 0b0_0000_0010
+    await FallingEdge(dut.clk)
+    dut.events.value = 0
+    await apb_task
+    data, _ = await apb.read(REGS.REG_CNT(REGS.CNT_FALSE_TRIG))
+    assert data == 1, f"clear with a simultaneous event gave {data}"
+
+    apb_task = cocotb.start_soon(apb.access(REGS.REG_STATUS, REGS.STATUS_FALSE_TRIG, True))
+    await RisingEdge(dut.penable)
+    dut.events.value = 0b0_0000_0010
+    await FallingEdge(dut.clk)
+    dut.events.value = 0
+    await apb_task
+    status, _ = await apb.read(REGS.REG_STATUS)
+    assert status & REGS.STATUS_FALSE_TRIG, "clear won against a simultaneous event"
+
+
+@cocotb.test()
+async def results_latch(dut):
+    """Per-packet results hold the value of their last strobe."""
+    apb = await start(dut)
+    await FallingEdge(dut.clk)
+    dut.result_valid.value = 1
+    dut.result_value.value = 0x1234
+    dut.events.value = 1 << 8
+    await FallingEdge(dut.clk)
+    dut.result_valid.value = 0
+    dut.events.value = 0
+    dut.result_value.value = 0x5555
+    for address, value in ((REGS.REG_RES_COARSE, 0x1234), (REGS.REG_RES_THETA1, 0x1234),
+                           (REGS.REG_RES_THETA2, 0x1235), (REGS.REG_RES_ESTIMATE, 0x1236),
+                           (REGS.REG_RES_FAIL, 0)):
+        data, _ = await apb.read(address)
+        assert data == value, f"{address:#x} reads {data:#x}"
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset during an access returns every register to reset, and an access right after reset works."""
+    apb = await start(dut)
+    assert await apb.write(REGS.REG_IRQ_EN, 0x1FF) == 0
+    await pulse_events(dut, 0b1)
+    task = cocotb.start_soon(apb.access(REGS.REG_TRACK, 0x3FFFF, True))
+    await RisingEdge(dut.psel)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await Timer(1, unit="ps")
+    assert int(dut.pready.value) == 0, "pready high in reset"
+    assert int(dut.irq.value) == 0, "irq high in reset"
+    await ClockCycles(dut.clk, 3)
+    task.cancel()
+    await FallingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    dut.rst_n.value = 1
+
+    # First access starts in the first cycle after reset
+    data, error, waits = await apb.access(REGS.REG_IRQ_EN)
+    assert error == 0 and data == 0 and waits == 0
+    data, _ = await apb.read(REGS.REG_TRACK)
+    assert data == 0
+    status, _ = await apb.read(REGS.REG_STATUS)
+    assert status == 0
+
+
+@cocotb.test()
+async def random_readback(dut):
+    """Random writes to staged registers read back with their field masks."""
+    apb = await start(dut)
+    rng = random.Random(20261220)
+    masks = {
+        REGS.REG_PKT: REGS.PKT_CP_LONG | REGS.PKT_ANT_MASK_MASK | REGS.PKT_NUM_DATA_MASK,
+        REGS.REG_FFT: REGS.FFT_SHIFT_MASK,
+        REGS.REG_TIMING0: 0xFF7FFF7F,
+        REGS.REG_TIMING1: REGS.TIMING1_OFFSET_MASK | REGS.TIMING1_LEN_MASK,
+        REGS.REG_TRACK: 0x3FFFF,
+        REGS.REG_EQ: 0xFFFF,
+        REGS.REG_SMOOTH: 1,
+        REGS.REG_DET0: 0xFFFFFF,
+        REGS.REG_DET1: REGS.DET1_ACC_LEN_MASK | REGS.DET1_FALL_TIMEOUT_MASK,
+        REGS.REG_SMOOTH_TAP(2, 1): REGS.SMOOTH_TAP_MASK,
+        REGS.REG_IRQ_EN: REGS.STATUS_ALL,
+    }
+    for _ in range(60):
+        address = rng.choice(list(masks))
+        value = rng.getrandbits(32)
+        assert await apb.write(address, value) == 0
+        data, _ = await apb.read(address)
+        assert data == value & masks[address], f"{address:#x}: wrote {value:#x}, read {data:#x}"
