@@ -1,0 +1,170 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by reviewers who
+had only the requirements and the plan. They worked concrete cases through it
+and reported the faults they could show. A second review of the plan added
+the cases in the second table. Each row gives the failing case, its severity,
+the fix now in the design (or the reason for none) and the test or run that
+covers it. A covering entry that reads "planned" names a test that does not
+exist yet; the README's known-issues list carries it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - CP 64, a 10-sample channel, Nc 64 and offset 0: the LS1 search starting
+       at the plateau fall reaches LS2's plateau, whose positions tie with
+       LS1's under noise, and the LS2 window opens before theta1 is final.
+     - high
+     - The LS1 search length is at most P - Nc - 2 tol, the search offset is
+       signed, and the commit check refuses settings that break the bound.
+     - planned: timing tests at Nc 1 and 64, CP 64 and 128, tol 64, offsets at
+       both limits
+   * - 2
+     - The S plateau is about 55 positions wide and F at the S argmax is
+       mostly sidelobe, so the polarity test is a coin toss.
+     - high
+     - The polarity test uses the strongest path of LS1 and the same position
+       one period later (see the second review, case 2).
+     - planned: ``test-timing`` weak first path with an echo 40 samples later,
+       and LS2 without the sign flip failing sync
+   * - 3
+     - Back-to-back packets share one configuration snapshot, so the first
+       packet's tail runs with the second packet's settings.
+     - high
+     - Two packet context slots, selected by the packet bit in every window
+       tag. Slip requests carry the packet bit.
+     - planned: ``test-framer`` back-to-back packets with different CP and
+       symbol counts
+   * - 4
+     - With input valid held low after a packet, a fixed-delay buffer strands
+       the last symbols.
+     - high
+     - The framer paces the buffer's read side, issues a window only when all
+       its samples are present and at least P/2 cycles after the previous one.
+     - planned: ``test-framer`` valid held low after the packet
+   * - 5
+     - Clearing the running sum for LS2 after theta1 loses lambda values and
+       pins theta2 to the window edge.
+     - high
+     - One running sum, cleared once when the LS1 search opens.
+     - planned: ``test-timing`` at Nc 1 and 64, both CP values
+   * - 6
+     - NCO corrections reach the FFT four to five symbols late, so the tracker
+       counts the residual again and the loop is unstable above a gain of
+       0.35.
+     - medium
+     - NCO correction version in the window tag. The tracker corrects only
+       from symbols that carry its previous correction.
+     - planned: ``test-pilot-track`` correction versions
+   * - 7
+     - A stall of 250 cycles at CP 64 drops a packet because whole-symbol
+       admission leaves only 125 beats free.
+     - medium
+     - Beat-by-beat admission with rollback of the invisible partial symbol.
+       The exact stall bound is in the interface specification.
+     - planned: ``test-out-buffer`` stalls at the bound and one cycle past it
+   * - 8
+     - A dropped or disabled packet leaves the stream open, and the next
+       packet's first beat follows without an end mark.
+     - medium
+     - Early-end mark in ``tuser`` on the newest committed beat, under the
+       rule of the second review, case 5.
+     - planned: ``test-out-buffer`` drop and disable cases
+   * - 9
+     - With a 7-tap smoother and raw pilot fits the EVM budget does not close
+       (0.134 N0 against 0.122 N0).
+     - high
+     - Filtered pilot tracking, a smoother of up to nine taps, the EVM target
+       measured on AWGN and the short indoor profile, the dense profile
+       reported.
+     - planned: EVM measurement in the model and RTL
+   * - 10
+     - A 40 ppm sampling offset alone costs 0.3 to 0.38 dB at 30 dB by
+       inter-carrier interference.
+     - medium
+     - No fix is possible in the receiver. The sampling-offset target is
+       measured at 20 dB and the 30 dB figure is reported.
+     - planned: sampling-offset EVM measurement at 20 and 30 dB
+   * - 11
+     - One 16x16 multiply per stage leaves no timing margin at 575 MHz.
+     - medium
+     - Multiplies of 12x12 or wider take two stages, about 1.25 ns of logic
+       per stage.
+     - planned: synthesis at the slow corner with slack per unit
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - ``agc_freeze`` is strobed at every detection, but ``agc_release`` only
+       on a false trigger or a sync failure, so the gain stays frozen for the
+       next, weaker packet.
+     - high
+     - ``agc_release`` is also strobed when a packet's last sample has entered
+       and when enable is cleared after a freeze.
+     - planned: ``test-framer`` release strobes
+   * - 2
+     - Two echoes of equal power make the strongest path differ between LS1
+       and LS2, and with tol 16 a path 40 samples after theta1 is never
+       searched, so the spacing check fails good packets.
+     - high
+     - No independent LS2 peak search. F is captured at exactly p1 + P, its
+       sign is checked against F(p1), and its power must exceed a programmable
+       fraction of the LS1 peak.
+     - planned: ``test-timing`` equal echoes at +8 and +40, and tol 16 with
+       the echo at +40
+   * - 3
+     - The smoother removes the phase of an assumed channel centre, but the
+       timing plateau is flat, so a window 20 samples off leaves 0.245 rad per
+       bin and scales H by 0.88.
+     - high
+     - The phase slope is measured for each packet from the raw LS1 estimate
+       (angle of the sum of H[k+1] conj(H[k])) and removed and restored around
+       the smoother.
+     - planned: ``test-chest`` delay of 20 samples into the window, unbiased
+   * - 4
+     - The derotator advances only on sample cycles, so when the input stops
+       after a packet the last samples wait in its pipeline and the last
+       window is never issued.
+     - high
+     - The derotator pipeline runs every cycle with a valid bit beside the
+       data. Only the phase accumulator is gated by the sample valid.
+     - planned: ``test-derotate`` drain with the input stopped
+   * - 5
+     - The early-end mark can land on a complete packet's final beat, or
+       change ``tuser`` of a beat already presented with ``tvalid`` high.
+     - medium
+     - A beat is marked only if it belongs to the packet being ended and has
+       not been presented. Otherwise the stream is unchanged and the event is
+       reported in status only.
+     - planned: ``test-out-buffer`` early-end cases
+   * - 6
+     - The configuration is checked only at enable, but CP can be changed
+       while enabled, so CP 64 with a back-off meant for CP 128 passes
+       unchecked.
+     - high
+     - Packet settings are written to a staged set and made available to the
+       snapshot by a commit write, which checks them as one set. An invalid
+       set is refused with the sticky configuration error and the previous
+       set is kept.
+     - planned: register tests of the commit check

@@ -1,0 +1,294 @@
+Interface specification
+=======================
+
+``ck_ofdm_rx`` receives OFDM packets from one antenna (small build) or four
+antennas (large build) and streams equalized data subcarriers with a
+reliability weight. It has one clock, one active-low asynchronous reset, one
+sample input per antenna, an AXI4-Stream master for the subcarriers, an APB4
+slave for configuration and status, two strobes to the front end's gain
+control and one level interrupt. Everything you can observe at these ports is
+specified here. The arithmetic that decides the values of the output is in
+the arithmetic specification (``doc/arithmetic.rst``).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Block clock, 575 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low. Its deassertion must be synchronous
+       to ``clk``.
+   * - ``ant_valid[a]``
+     - in
+     - 1 each
+     - Antenna ``a`` carries a pair of samples this cycle.
+   * - ``ant_data[a]``
+     - in
+     - 48 each
+     - Two complex samples (``ck_sample_pair_t``). Bits 11:0 are the I part
+       and bits 23:12 the Q part of the earlier sample, bits 35:24 and 47:36
+       those of the later sample, each two's complement.
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - AXI4-Stream valid.
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - AXI4-Stream ready.
+   * - ``m_axis_tdata``
+     - out
+     - 80
+     - Two subcarrier lanes, lane 0 in bits 39:0 and lane 1 in bits 79:40.
+       Each lane holds I in bits 15:0, Q in bits 31:16 and the weight in
+       bits 39:32.
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a symbol.
+   * - ``m_axis_tuser``
+     - out
+     - 3
+     - Bit 0 first beat of a packet, bit 1 last beat of a packet, bit 2 early
+       end of a packet.
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``,
+       ``pstrb[3:0]``, ``pprot[2:0]``
+     - in
+     -
+     - APB4 request (``ck_apb_req_t``).
+   * - ``pready``, ``prdata[31:0]``, ``pslverr``
+     - out
+     -
+     - APB4 response (``ck_apb_rsp_t``).
+   * - ``agc_freeze``
+     - out
+     - 1
+     - One-cycle strobe: hold the front end's gain.
+   * - ``agc_release``
+     - out
+     - 1
+     - One-cycle strobe: the gain may adapt again.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled sticky status bit is set.
+
+The number of antennas ``A`` is 1 in the small build and 4 in the large
+build. The antenna ports are arrays of ``A`` elements.
+
+Sample input
+------------
+
+The input has no backpressure. A cycle is a sample cycle when the receiver is
+enabled and ``ant_valid`` is high for every antenna in the active antenna
+mask. When the valids of the active antennas disagree, the cycle is not a
+sample cycle, the valid-mismatch counter counts it and the sticky
+``VALID_MISMATCH`` status bit is set. Only sample cycles advance the detector,
+the derotator's phase and the alignment buffer's write side, so gaps in the
+input stretch time but never change results. Everything from the framer on is
+paced by the framer, so a packet drains completely even when the input stops
+after its last sample.
+
+A sample whose I or Q part is -2048 or +2047 is saturated. Each antenna's
+saturation counter counts sample cycles in which at least one of its two
+samples is saturated.
+
+An antenna that is cleared in the active mask is removed from every sum
+(detection, timing energy, channel estimation and combining). Its samples are
+replaced by zero at the input.
+
+Air interface
+-------------
+
+A packet is a short section of 16 repeats of a 64-sample short sequence, a
+long section LS1 = CP + L and LS2 = CP - L, where L is the 512-sample long
+sequence, and then the packet's data symbols, each CP + 512 samples. CP is 64
+or 128 samples, chosen for each packet by the ``CP_LONG`` field. The symbol
+period P is 576 or 640 samples. Bins -200 to -1 and 1 to 200 are used (bin -k
+is FFT bin 512 - k). Sixteen of them carry pilots, given by the pilot table.
+The other 384 carry data.
+
+Output stream
+-------------
+
+Each data symbol leaves as 192 beats, two data subcarriers a beat, in
+ascending bin order from bin -200 to bin 200, skipping DC, null bins and
+pilots. Lane 0 holds the lower bin. ``m_axis_tlast`` is set on the 192nd beat
+of every symbol. ``m_axis_tuser`` bit 0 is set on the first beat of a packet
+and bit 1 on the last beat of a packet. LS1 and LS2 produce no output.
+
+The output obeys AXI4-Stream: once ``m_axis_tvalid`` is high, it and every
+payload bit hold until ``m_axis_tready`` is high. A symbol is presented only
+when all of its 192 beats are in the symbol buffer, so the stream carries
+whole symbols only.
+
+Output stall bound
+~~~~~~~~~~~~~~~~~~
+
+The symbol buffer holds 384 beats. With the equalizer writing 192 beats every
+P/2 cycles, the stream can hold ``m_axis_tready`` low for up to the number of
+cycles in the table below, starting at any point, and lose nothing, provided
+it then accepts at full rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CP
+     - Longest stall without a drop
+   * - 64
+     - given in the symbol buffer's section of the arithmetic specification
+   * - 128
+     - given in the symbol buffer's section of the arithmetic specification
+
+A longer stall drops the packet: when a beat finds the buffer full, the
+partially written symbol is removed (it was never visible), the rest of the
+packet is discarded, the sticky ``DROP`` status bit is set and the drop
+counter counts the packet. The next packet is received normally.
+
+Early end
+~~~~~~~~~
+
+When a packet is dropped, or the receiver is disabled in mid-packet, the
+newest committed beat is marked with ``m_axis_tuser`` bit 2 (early end) if it
+belongs to the packet being ended and has not yet been presented on the
+output. Otherwise the stream is left as it is and the event is reported in
+status only (``EARLY_END_LOST``). A packet whose last beat was committed is
+never marked.
+
+Gain strobes
+------------
+
+``agc_freeze`` is strobed once when the detector triggers on a packet.
+``agc_release`` is strobed once when the acquisition that the freeze started
+ends: after a false trigger, after a sync failure, when the last sample of a
+received packet has entered, and when the receiver is disabled after a freeze
+and before the matching release. Freeze and release alternate, starting with
+a freeze.
+
+Clock and reset
+---------------
+
+While ``rst_n`` is low, ``m_axis_tvalid``, ``agc_freeze``, ``agc_release``,
+``irq`` and ``pready`` are low, and the input is ignored. Reset clears every
+register to its reset value, every counter and every table, and returns all
+units to idle. The first APB access can start in the first cycle after
+``rst_n`` rises, and samples are taken from that cycle on when the receiver is
+enabled. A receiver leaves reset disabled.
+
+Registers
+---------
+
+The register map is in ``doc/registers.rst``. It lists every register's
+address, fields, access type, reset value and side effects, and the C header
+``sw/ck_ofdm_rx_regs.h`` gives the same map to software.
+
+APB4 behaviour
+~~~~~~~~~~~~~~
+
+Every access completes with ``pready`` high in its access phase (no wait
+states). ``pslverr`` is set for an unmapped address, for a write to a table
+while the receiver is enabled, and for a write to a read-only register. A
+write with ``pslverr`` changes nothing. ``pstrb`` selects the bytes that a
+write changes. ``pprot`` is ignored.
+
+Packet settings and commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The packet settings (CP, data symbol count, antenna mask, FFT schedule, fine
+timing, smoothing, tracking and output settings) are written to a staged set.
+Writing 1 to ``COMMIT`` checks the staged set as a whole. A valid set becomes
+the committed set, which the receiver copies into the packet's context at the
+next detection. An invalid set is refused, the sticky ``CFG_ERR`` status bit
+is set and the previous committed set stays in force. A write during a packet
+therefore never changes that packet, and the settings of one packet always
+come from one commit. The checks are listed with the registers.
+
+The detector's settings are used live.
+
+Enable
+~~~~~~
+
+Setting ``ENABLE`` starts the search for packets. Enable is refused (the bit
+stays clear and ``CFG_ERR`` is set) when the tables are invalid: a pilot
+outside the used band, on DC, or two pilots on one bin. Clearing ``ENABLE``
+stops the receiver at once: acquisition ends (with ``agc_release`` if the
+gain was frozen), uncommitted output is discarded under the early-end rule,
+and every unit returns to idle. Beats already committed in the symbol buffer
+are still delivered.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Event
+     - Action
+     - Report
+   * - Plateau not held, confirm below threshold, or no plateau fall in time
+     - ``agc_release``, the detector re-arms at once
+     - false-trigger counter
+   * - LS1 peak missing, polarity wrong, or too little power one period after
+       the LS1 peak
+     - ``agc_release``, the held samples are discarded, re-arm
+     - sticky ``SYNC_FAIL``, sync-failure counter
+   * - A beat finds the symbol buffer full
+     - the partial symbol is removed, the rest of the packet discarded, early
+       end marked under the rule above
+     - sticky ``DROP``, drop counter
+   * - FFT stage saturation
+     - saturate and continue
+     - sticky ``FFT_OVF``
+   * - Input sample at full scale
+     - continue
+     - saturation counter of the antenna
+   * - Enable cleared mid-packet
+     - stop at once, discard uncommitted output, early end under the rule
+       above
+     - receiver returns to idle
+   * - Invalid staged set at commit, or invalid tables at enable
+     - refused, previous state kept
+     - sticky ``CFG_ERR``
+   * - Slip or NCO correction for a packet that has ended
+     - discarded
+     - none
+   * - Valid disagreement between active antennas
+     - cycle is not a sample cycle
+     - sticky ``VALID_MISMATCH``, mismatch counter
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests in the same cycle
+     - Outcome
+   * - A commit write and a detection
+     - The detection takes the committed set as it was before the commit.
+   * - A write-one-to-clear of a status bit and a new event of that bit
+     - The bit stays set.
+   * - A counter clear and an event of that counter
+     - The counter reads 1 afterwards.
+   * - Clearing ``ENABLE`` and a detection
+     - The detection is ignored and the receiver goes idle.
+   * - Two NCO corrections (channel estimator and pilot tracker)
+     - Both are applied; their sum changes the increment at one window start.
+   * - A slip request and the issue of a window
+     - The slip applies to the next window that has not been issued.
+   * - A table write while enabled
+     - Refused with ``pslverr``; the table is unchanged.
