@@ -11,9 +11,13 @@ TESTS :=
 include $(sort $(wildcard dv/units/*/unit.mk))
 include $(wildcard dv/top/top.mk)
 
-.PHONY: all lint lint-verilator lint-slang test elab clean $(TESTS)
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants clean $(TESTS)
 
 all: lint test elab
+
+# Run every CI check and print one closing count
+ci:
+	$(PYTHON) scripts/run_checks.py
 
 lint: lint-verilator lint-slang
 
@@ -28,7 +32,7 @@ lint-verilator:
 lint-slang:
 	@for build in $(BUILDS); do \
 	  echo "lint: slang $$build"; \
-	  slang --top $(TOP) -Weverything -f rtl/$(TOP)_$$build.f || exit 1; \
+	  slang --top $(TOP) -Werror -f rtl/$(TOP)_$$build.f || exit 1; \
 	done
 
 # Elaborate every shipped build with the synthesis tool's checks
@@ -40,6 +44,10 @@ elab:
 	done
 
 test: $(TESTS)
+
+# Run the drawn mutants of every unit whose tests are in CI
+mutants:
+	$(PYTHON) scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,4 @@
++define+CK_NUM_ANT=4
+rtl/ck_pkg.sv
+rtl/ck_regs.sv
+rtl/ck_ofdm_rx.sv

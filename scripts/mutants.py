@@ -1,0 +1,209 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants (deliberate test bugs)."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "table.csv"
+SHARES = ROOT / "dv" / "mutants" / "shares.csv"
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-ge", r"(?<![<\s])\s<\s(?![<=])", " >= "),
+    ("gt-to-le", r"(?<![->\s])\s>\s(?![>=])", " <= "),
+    ("ge-to-gt", r"\s>=\s", " > "),
+    ("plus-to-minus", r"(?<![+'])\s\+\s(?![+:])", " - "),
+    ("minus-to-plus", r"(?<![-'])\s-\s(?![-:])", " + "),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("fill-one-to-zero", r"'1\b", "'0"),
+    ("fill-zero-to-one", r"'0\b", "'1"),
+    ("not-dropped", r"!(?!=)", ""),
+    ("invert-dropped", r"~(?!\^)", ""),
+    ("shift-arith-to-logic", r">>>", ">>"),
+    ("xor-to-or", r"\s\^\s", " | "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|valid|ready|done|last|first|count|enable|start|pending|full|empty|busy|"
+    r"arm|slot|pkt|issue|drop|commit|error|ovf|strobe|req|ack)\w*",
+    re.IGNORECASE,
+)
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|input|output|typedef|assert|"
+                  r"cover|assume|property|endproperty|\$|function|endfunction|end\b|begin\b|else\b)")
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader(handle))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def read_shares():
+    with open(SHARES, newline="") as handle:
+        return {row["unit"]: row for row in csv.DictReader(handle)}
+
+
+def candidate_lines(files):
+    found = []
+    for name in files:
+        in_assertions = False
+        for number, text in enumerate((ROOT / name).read_text().splitlines(), start=1):
+            if re.match(r"^\s*//\s*Assertions", text):
+                in_assertions = True
+            if in_assertions or SKIP.match(text):
+                continue
+            for operator, pattern, replacement in OPERATORS:
+                match = re.search(pattern, text.split("//")[0])
+                if match:
+                    new = text[: match.start()] + replacement + text[match.end():]
+                    kind = "control" if CONTROL_WORDS.search(text) else "datapath"
+                    found.append((name, number, kind, operator, text, new))
+                    break
+    return found
+
+
+def draw(args):
+    shares = read_shares()
+    share = shares[args.unit]
+    rows = read_table()
+    if any(row["unit"] == args.unit for row in rows):
+        print(f"mutants: {args.unit} already drawn; later draws only add rows with --add")
+        if not args.add:
+            return 0
+    files = share["files"].split()
+    lines = candidate_lines(files)
+    count = args.add or int(share["count"])
+    control = [line for line in lines if line[2] == "control"]
+    datapath = [line for line in lines if line[2] == "datapath"]
+
+    # Draw line numbers once with shuf, half of them in control logic
+    def shuffled(pool, seed):
+        if not pool:
+            return []
+        listing = "\n".join(str(index) for index in range(len(pool))) + "\n"
+        source = f"--random-source=<(yes {seed})"
+        output = subprocess.run(
+            ["bash", "-c", f"shuf {source}"], input=listing, capture_output=True, text=True, check=True
+        ).stdout.split()
+        return [pool[int(index)] for index in output]
+
+    seed = f"{args.unit}-{len(rows)}"
+    control_pick = shuffled(control, seed + "-control")[: (count + 1) // 2]
+    datapath_pick = shuffled(datapath, seed + "-datapath")[: count - len(control_pick)]
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for name, number, kind, operator, old, new in control_pick + datapath_pick:
+        rows.append(
+            {
+                "id": str(next_id),
+                "unit": args.unit,
+                "file": name,
+                "line": str(number),
+                "kind": kind,
+                "operator": operator,
+                "old": old.strip(),
+                "new": new.strip(),
+                "test": share["test"],
+            }
+        )
+        next_id += 1
+    write_table(rows)
+    print(f"mutants: drew {len(control_pick) + len(datapath_pick)} rows for {args.unit}")
+    return 0
+
+
+def apply(row, tree):
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run_one(row):
+    tree = Path(tempfile.mkdtemp(prefix=f"mutant{row['id']}-"))
+    try:
+        shutil.copytree(ROOT, tree, dirs_exist_ok=True, ignore=shutil.ignore_patterns("build", ".git"))
+        if not apply(row, tree):
+            return row, "line gone", ""
+        build = tree / "build"
+        result = subprocess.run(
+            ["make", row["test"], f"BUILD={build}"], cwd=tree, capture_output=True, text=True, timeout=1800
+        )
+        log = result.stdout + result.stderr
+        if result.returncode == 0:
+            return row, "survived", log
+        if "sim: " in log and re.search(r"\d+ passed, [1-9]\d* failed", log):
+            return row, "killed", log
+        return row, "no verdict", log
+    finally:
+        shutil.rmtree(tree, ignore_errors=True)
+
+
+def run(args):
+    rows = read_table()
+    shares = read_shares()
+    active = [unit for unit, share in shares.items() if share["in_ci"] == "yes"]
+    rows = [row for row in rows if row["unit"] in active]
+    if args.unit:
+        rows = [row for row in rows if row["unit"] in args.unit]
+    killed = survived = not_run = 0
+    jobs = max(1, (os.cpu_count() or 2) // 2)
+    print(f"mutants: running {len(rows)} deliberate test bugs of units {' '.join(active)}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, verdict, log in pool.map(run_one, rows):
+            print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {verdict}",
+                  flush=True)
+            if verdict == "killed":
+                killed += 1
+            elif verdict == "survived":
+                survived += 1
+            else:
+                not_run += 1
+                print(log[-3000:])
+    print(f"mutants: {killed} killed, {survived} survived, {not_run} not run")
+    waived = [row for row in read_table() if row.get("kind") == "waived"]
+    return 0 if survived == 0 and not_run == 0 and len(waived) <= 2 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--add", type=int, default=0)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--unit", action="append")
+    args = parser.parse_args()
+    sys.exit(draw(args) if args.command == "draw" else run(args))
+
+
+if __name__ == "__main__":
+    main()
