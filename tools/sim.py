@@ -63,20 +63,38 @@ def cocotb_environment(args, build_dir):
     return env
 
 
-def read_results(path):
+def known_failures():
+    path = Path(__file__).resolve().parent.parent / "dv" / "known_failures.txt"
+    names = set()
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                names.add(line.split()[0])
+    return names
+
+
+def read_results(name, path):
     if not path.exists():
         print(f"sim: no results file {path}", file=sys.stderr)
-        return 0, 1
+        return 0, 1, 0
+    expected = known_failures()
     root = ET.parse(path).getroot()
-    passed = failed = 0
+    passed = failed = listed = 0
     for case in root.iter("testcase"):
-        if case.find("failure") is not None or case.find("error") is not None:
-            failed += 1
-        elif case.find("skipped") is not None:
+        case_name = f"{name}.{case.get('name')}"
+        bad = any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))
+        if bad and case_name in expected:
+            print(f"sim: {case_name}: fails, listed in the known issues")
+            listed += 1
+        elif bad:
+            print(f"sim: {case_name}: FAILED")
             failed += 1
         else:
+            if case_name in expected:
+                print(f"sim: {case_name}: passes although listed in the known issues")
             passed += 1
-    return passed, failed
+    return passed, failed, listed
 
 
 def main():
@@ -125,17 +143,23 @@ def main():
             sys.stdout.write(line)
         status = proc.wait()
 
+    listed = 0
     if args.test_module:
-        passed, failed = read_results(results)
+        passed, failed, listed = read_results(args.name, results)
         if status != 0:
             failed = max(failed, 1)
-        if passed + failed == 0:
+        if passed + failed + listed == 0:
             print(f"sim: {args.name}: no test ran", file=sys.stderr)
             failed = 1
+    elif status == 0:
+        passed, failed = 1, 0
+    elif args.name in known_failures():
+        print(f"sim: {args.name}: fails, listed in the known issues")
+        passed, failed, listed = 0, 0, 1
     else:
-        passed, failed = (1, 0) if status == 0 else (0, 1)
+        passed, failed = 0, 1
 
-    print(f"sim: {args.name}: {passed} passed, {failed} failed", flush=True)
+    print(f"sim: {args.name}: {passed} passed, {failed} failed, {listed} known", flush=True)
     sys.exit(0 if failed == 0 else 1)
 
 
