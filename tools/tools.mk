@@ -3,3 +3,9 @@
 SIM_RUN := $(PYTHON) tools/sim.py --build $(BUILD)/sim
 
 ELAB_CMD = gatesyn lint --top ck_ofdm_rx --rules chip --no-latches --portable -f
+
+# Slow-corner libraries for synthesis, cells first and macros last
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS := $(foreach group,AO INVBUF OA SEQ SIMPLE,$(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
+ASAP7_MACRO_LIBS = $(foreach macro,$(CK_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+SYNTH_CMD = CK_SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" CK_SYNTH_THREADS=$(shell nproc) gatesyn tools/synth.tcl
