@@ -11,7 +11,7 @@ TESTS :=
 include $(sort $(wildcard dv/units/*/unit.mk))
 include $(wildcard dv/top/top.mk)
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants clean $(TESTS)
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants synth clean $(TESTS)
 
 all: lint test elab
 
@@ -48,6 +48,15 @@ test: $(TESTS)
 # Run the drawn mutants of every unit whose tests are in CI
 mutants:
 	$(PYTHON) scripts/mutants.py run
+
+# Synthesize every shipped build at the slow corner (outside CI)
+CK_MACROS :=
+synth:
+	@for build in $(BUILDS); do \
+	  echo "synth: $$build"; \
+	  $(SYNTH_CMD) $(TOP) rtl/$(TOP)_$$build.f syn/ck_ofdm_rx.sdc $(BUILD)/synth/$$build || exit 1; \
+	  $(PYTHON) scripts/timing_summary.py $(BUILD)/synth/$$build || exit 1; \
+	done
 
 clean:
 	rm -rf $(BUILD)

@@ -1,14 +1,14 @@
-# Receive engine timing constraints
+# Receive engine timing constraints, in picoseconds as the ASAP7 libraries
 
-set clock_period 1.739
-set input_max 0.35
-set input_min 0.05
-set output_max 0.35
-set output_min 0.05
+set clock_period 1739
+set input_max 350
+set input_min 50
+set output_max 350
+set output_min 50
 
 # Create the block clock
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 0.05 [get_clocks clk]
+set_clock_uncertainty 50 [get_clocks clk]
 
 # Constrain data inputs and outputs
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
