@@ -127,7 +127,7 @@ package ck_pkg;
 
   typedef struct packed {
     logic                          smooth_en;
-    logic [SMOOTH_HALF:0][SMOOTH_HALF:0][SMOOTH_TAP_W-1:0] smooth_taps;
+    ck_smooth_set_t [SMOOTH_HALF:0] smooth_taps;
   } ck_chest_par_t;
 
   // Pilot tracker settings
@@ -225,6 +225,35 @@ package ck_pkg;
     logic [APB_DATA_W-1:0] prdata;
     logic                  pslverr;
   } ck_apb_rsp_t;
+
+  // Events and results collected by the registers
+  localparam int unsigned FAIL_CODE_W = 2;
+
+  typedef struct packed {
+    logic                       detect;
+    logic                       false_trig;
+    logic                       sync_fail;
+    logic                       pkt_done;
+    logic                       drop;
+    logic                       fft_ovf;
+    logic                       valid_mismatch;
+    logic                       early_end_lost;
+    logic [MAX_ANT-1:0]         saturated;
+    logic                       coarse_valid;
+    logic signed [ANGLE_W-1:0]  coarse_angle;
+    logic                       residual_valid;
+    logic signed [NCO_W-1:0]    residual_delta;
+    logic                       decision_valid;
+    logic [FAIL_CODE_W-1:0]     fail_code;
+    logic [SIDX_W-1:0]          theta1;
+    logic [SIDX_W-1:0]          theta2;
+    logic [SIDX_W-1:0]          estimate;
+    logic                       exp_valid;
+    logic [EXP_W-1:0]           block_exp;
+    logic                       slip_early;
+    logic                       slip_late;
+    logic [2:0]                 seq_state;
+  } ck_status_t;
 
   // Correlator coefficient code: bit 1 is the sign, bit 0 selects magnitude 3
   function automatic logic signed [2:0] coef_value(input logic [COEF_CODE_W-1:0] code);
