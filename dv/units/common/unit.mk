@@ -1,0 +1,3 @@
+TESTS += test-common
+test-common:
+	$(SIM_RUN) --name common --top ck_common_tb -f dv/units/common/files.f --test-module test_common --pythonpath dv/units/common --pythonpath scripts --plusarg ck_dir=$(abspath $(BUILD))/sim/common
