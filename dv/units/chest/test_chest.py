@@ -1,0 +1,582 @@
+"""Bin store and channel estimator tests against the fixed-point and floating models."""
+
+import os
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge, Timer
+
+import chest_fixed as fx
+import chest_float as fl
+
+KIND_LS1, KIND_LS2, KIND_DATA = 0, 1, 2
+SYMBOL_CYCLES = {0: 288, 1: 320}
+
+# Latencies stated in the channel estimator's timing table, from sym_ready
+FIRST_RAW_WRITE = 5
+LAST_RAW_WRITE = 205
+LAST_FINAL_WRITE = 221
+DONE_AT = 222
+CORR_AT = 238
+ALPHA_AT = 235
+SYM_READY_AFTER_LAST = 2
+PILOTS_WITHIN = 17
+
+
+def log(message):
+    print(f"test_chest: {message}", flush=True)
+
+
+@dataclass
+class Symbol:
+    kind: int
+    index: int
+    pkt: int
+    y_re: np.ndarray
+    y_im: np.ndarray
+    exp: int
+    ovf: int
+    last_cycle: int = -1
+    reset_before: int = 0
+    reset_cycle: int = -1
+
+
+@dataclass
+class Scenario:
+    num_ant: int
+    long_qpsk: np.ndarray
+    pilot_table: list
+    settings: list
+    symbols: list = field(default_factory=list)
+    gaps: list = field(default_factory=list)
+
+    @property
+    def pilot_mask(self):
+        mask = np.zeros(fx.FFT_N, np.int64)
+        for n, _ in self.pilot_table:
+            mask[n] = 1
+        return mask
+
+
+def default_taps():
+    """Raised-cosine windows shortened per half-width, normalized to 256."""
+    taps = np.zeros((fx.SMOOTH_HALF + 1, fx.SMOOTH_HALF + 1), np.int64)
+    for h in range(fx.SMOOTH_HALF + 1):
+        weights = np.array([np.cos(np.pi * j / (2 * (h + 1))) ** 2 for j in range(h + 1)])
+        scale = 256 / (weights[0] + 2 * weights[1:].sum())
+        taps[h, :h + 1] = np.round(weights * scale)
+        taps[h, 0] = 256 - 2 * taps[h, 1:h + 1].sum()
+    return taps
+
+
+def pilot_table_with_collisions():
+    """Sixteen pilots, with an FFT pair (60, 316) and a natural pair (100, 101) both pilots."""
+    signed = [-196, -170, -140, -110, -80, -50, -20, -4, 12, 40, 60, 100, 101, 130, 160, 190]
+    table = [(k % fx.FFT_N, (3 * j) % 4) for j, k in enumerate(signed)]
+    rng = np.random.default_rng(7)
+    order = rng.permutation(len(table))
+    return [table[i] for i in order]
+
+
+def channel(delays, gains):
+    n = np.arange(fx.FFT_N)
+    response = np.zeros(fx.FFT_N, complex)
+    for delay, gain in zip(delays, gains):
+        response += gain * np.exp(-2j * np.pi * n * delay / fx.FFT_N)
+    return response
+
+
+def qpsk_points(codes):
+    codes = np.asarray(codes)
+    return ((1 - 2 * (codes & 1)) + 1j * (1 - 2 * ((codes >> 1) & 1))) / np.sqrt(2)
+
+
+def quantize(values):
+    re = np.clip(np.round(values.real), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(values.imag), -32768, 32767).astype(np.int64)
+    return re, im
+
+
+def packet_symbols(rng, scenario, pkt, responses, amplitude, noise, theta_turns, num_data):
+    """LS1, LS2 (negated and turned by theta) and data symbols of one packet."""
+    x = qpsk_points(scenario.long_qpsk)
+    shape = (scenario.num_ant, fx.FFT_N)
+    exp = int(rng.integers(0, 16))
+
+    def noisy(values):
+        return values + noise * (rng.standard_normal(shape) + 1j * rng.standard_normal(shape))
+
+    h = np.array(responses)
+    ls1 = noisy(amplitude * h * x)
+    ls2 = noisy(-amplitude * h * x * np.exp(2j * np.pi * theta_turns))
+    symbols = [Symbol(KIND_LS1, 0, pkt, *quantize(ls1), exp, 0),
+               Symbol(KIND_LS2, 0, pkt, *quantize(ls2), exp, 1)]
+    for index in range(num_data):
+        data = qpsk_points(rng.integers(0, 4, fx.FFT_N))
+        values = noisy(amplitude * h * data)
+        symbols.append(Symbol(KIND_DATA, index, pkt, *quantize(values), exp, int(rng.integers(0, 2))))
+    return symbols
+
+
+def write_inputs(directory, scenario):
+    """Write the tables and the FFT output stream for the testbench."""
+    lines = []
+    for setting in scenario.settings:
+        lines.append(f"{setting['cp_long']} {setting['smooth_en']}")
+        lines.append(" ".join(str(int(v)) for v in np.asarray(setting['taps']).ravel()))
+    lines.append(" ".join(str(int(v)) for v in scenario.long_qpsk))
+    lines.append(" ".join(str(int(v)) for v in scenario.pilot_mask))
+    lines.append(" ".join(f"{n} {q}" for n, q in scenario.pilot_table))
+    Path(directory, "tables.txt").write_text("\n".join(lines) + "\n")
+
+    words = [0] * 8
+    cycle = 8
+    for symbol, gap in zip(scenario.symbols, scenario.gaps):
+        words += [0] * (gap - symbol.reset_before) + [1 << 285] * symbol.reset_before
+        symbol.reset_cycle = cycle + gap - symbol.reset_before if symbol.reset_before else -1
+        cycle += gap
+        for i, k in enumerate(fx.fft_order()):
+            word = 0
+            for a in range(scenario.num_ant):
+                for e in range(2):
+                    n = k + 256 * e
+                    re = int(symbol.y_re[a][n]) & 0xFFFF
+                    im = int(symbol.y_im[a][n]) & 0xFFFF
+                    word |= (re | (im << 16)) << (a * 64 + e * 32)
+            word |= k << 256
+            word |= 1 << 264
+            word |= int(i == 0) << 265
+            word |= int(i == fx.PAIRS - 1) << 266
+            word |= symbol.kind << 267
+            word |= symbol.pkt << 269
+            word |= symbol.index << 270
+            word |= symbol.exp << 280
+            word |= symbol.ovf << 284
+            words.append(word)
+        symbol.last_cycle = cycle + fx.PAIRS - 1
+        cycle += fx.PAIRS
+    words += [0] * 700
+    Path(directory, "stream.hex").write_text("".join(f"{w:072x}\n" for w in words))
+    return len(words)
+
+
+def read_rows(directory, name):
+    path = Path(directory, name)
+    if not path.exists():
+        raise AssertionError(f"{name} was not written")
+    return [[int(v) for v in line.split()] for line in path.read_text().splitlines() if line.strip()]
+
+
+def read_write_rows(directory, num_ant):
+    rows = []
+    for line in Path(directory, "wr.txt").read_text().splitlines():
+        values = line.split()
+        cycle, addr, final = int(values[0]), int(values[1]), int(values[2])
+        words = []
+        for a in range(num_ant):
+            word = int(values[3 + a], 16)
+            lanes = []
+            for e in range(2):
+                lanes.append((fx.wrap(word >> (32 * e), 16), fx.wrap(word >> (32 * e + 16), 16)))
+            words.append(lanes)
+        rows.append((cycle, addr, final, words))
+    return rows
+
+
+def num_antennas(dut):
+    try:
+        return int(dut.NUM_ANT.value)
+    except AttributeError:
+        return int(os.environ.get("CHEST_NUM_ANT", "1"))
+
+
+async def run_stream(dut, directory, scenario):
+    cycles = write_inputs(directory, scenario)
+    log(f"playing {cycles} cycles, {len(scenario.symbols)} symbols, {scenario.num_ant} antennas")
+    dut.start.value = 0
+    await Timer(1, "ns")
+    dut.start.value = 1
+    await RisingEdge(dut.done)
+    dut.start.value = 0
+    await Timer(1, "ns")
+
+
+class Checker:
+    def __init__(self, name):
+        self.name = name
+        self.failures = []
+        self.checks = 0
+
+    def expect(self, condition, message):
+        self.checks += 1
+        if not condition:
+            self.failures.append(message)
+            if len(self.failures) <= 12:
+                log(f"{self.name}: MISMATCH {message}")
+
+    def finish(self):
+        log(f"{self.name}: {self.checks} checks, {len(self.failures)} failed")
+        assert not self.failures, f"{self.name}: {len(self.failures)} mismatches, first: {self.failures[0]}"
+        assert self.checks > 0, f"{self.name}: nothing was checked"
+
+
+def check_bin_store(check, directory, scenario):
+    """Symbol reports, data read back in natural order and pilot copies."""
+    sym_rows = read_rows(directory, "sym.txt")
+    check.expect(len(sym_rows) == len(scenario.symbols),
+                 f"{len(sym_rows)} sym_ready for {len(scenario.symbols)} symbols")
+    since_reset = 0
+    for number, (row, symbol) in enumerate(zip(sym_rows, scenario.symbols)):
+        cycle, slot, pkt, kind, index, exp, ovf = row
+        since_reset = 0 if symbol.reset_before else since_reset
+        check.expect(cycle == symbol.last_cycle + SYM_READY_AFTER_LAST,
+                     f"symbol {number} ready at {cycle}, last pair at {symbol.last_cycle}")
+        check.expect(slot == since_reset % 2, f"symbol {number} in slot {slot}")
+        since_reset += 1
+        check.expect((pkt, kind, index, exp, ovf) == (symbol.pkt, symbol.kind, symbol.index, symbol.exp,
+                                                      symbol.ovf), f"symbol {number} reported {row[2:]}")
+    log(f"bin store: {len(sym_rows)} symbol reports checked")
+
+    eq_rows = read_rows(directory, "eq.txt")
+    data_symbols = {(s.pkt << 12) + s.index: s for s in scenario.symbols if s.kind == KIND_DATA}
+    seen = {key: 0 for key in data_symbols}
+    for row in eq_rows:
+        key, pair = row[0], row[1]
+        symbol = data_symbols.get(key)
+        check.expect(symbol is not None, f"read of unknown data symbol {key}")
+        if symbol is None:
+            continue
+        seen[key] += 1
+        values = row[2:]
+        for a in range(scenario.num_ant):
+            for e in range(2):
+                n = 2 * pair + e
+                got = (values[4 * a + 2 * e], values[4 * a + 2 * e + 1])
+                want = (int(symbol.y_re[a][n]), int(symbol.y_im[a][n]))
+                check.expect(got == want, f"data {key} antenna {a} bin {n}: {got} != {want}")
+    for key, count in seen.items():
+        check.expect(count == fx.PAIRS, f"data symbol {key}: {count} pairs read")
+    log(f"bin store: {len(eq_rows)} natural pairs read back")
+
+    pil_rows = read_rows(directory, "pil.txt")
+    expected = []
+    for symbol in scenario.symbols:
+        for entry, values in fx.pilot_copies(symbol.y_re, symbol.y_im, scenario.pilot_mask,
+                                             scenario.pilot_table):
+            expected.append((symbol, entry, values))
+    check.expect(len(pil_rows) == len(expected), f"{len(pil_rows)} pilot copies for {len(expected)}")
+    ready = {id(s): row[0] for s, row in zip(scenario.symbols, sym_rows)}
+    for row, (symbol, entry, values) in zip(pil_rows, expected):
+        cycle, index, pkt, kind, tag_index = row[:5]
+        got = [(row[5 + 2 * a], row[6 + 2 * a]) for a in range(scenario.num_ant)]
+        check.expect((index, pkt, kind, tag_index) == (entry, symbol.pkt, symbol.kind, symbol.index),
+                     f"pilot entry {index} tag {row[2:5]}, want {entry}")
+        check.expect(got == values, f"pilot {entry} data {got} != {values}")
+        check.expect(cycle <= ready.get(id(symbol), 0) + PILOTS_WITHIN,
+                     f"pilot {entry} left at {cycle}, symbol ready at {ready.get(id(symbol))}")
+    log(f"bin store: {len(pil_rows)} pilot copies checked")
+    return sym_rows
+
+
+def packets_of(scenario):
+    """Packets whose LS1 is followed by their LS2, as (position, LS1, LS2)."""
+    packets = []
+    for i, symbol in enumerate(scenario.symbols[:-1]):
+        following = scenario.symbols[i + 1]
+        if symbol.kind == KIND_LS1 and following.kind == KIND_LS2 and following.pkt == symbol.pkt:
+            packets.append((i, symbol, following))
+    return packets
+
+
+def check_chest(check, directory, scenario, sym_rows):
+    """Raw and final channel words, angles, correction, pilot estimates and the read port."""
+    write_rows = read_write_rows(directory, scenario.num_ant)
+    angle_rows = read_rows(directory, "angle.txt")
+    corr_rows = read_rows(directory, "corr.txt")
+    done_rows = read_rows(directory, "done.txt")
+    pilh_rows = read_rows(directory, "pilh.txt")
+    ch_rows = read_rows(directory, "ch.txt")
+    pairs = fx.pass_pairs()
+    models = []
+    resets = [s.reset_cycle for s in scenario.symbols if s.reset_before]
+    complete = 0
+    pilh_at = 0
+    for number, (position, ls1, ls2) in enumerate(packets_of(scenario)):
+        setting = scenario.settings[ls1.pkt]
+        model = fx.ChestModel(scenario.long_qpsk, setting["taps"], setting["smooth_en"], setting["cp_long"])
+        model.ls1(ls1.y_re, ls1.y_im)
+        model.ls2(ls2.y_re, ls2.y_im)
+        models.append(model)
+        ls1_ready = sym_rows[position][0]
+        ls2_ready = sym_rows[position + 1][0]
+        abort = min([r for r in resets if r > ls1_ready] + [1 << 30])
+        aborted = abort <= ls2_ready + CORR_AT
+        complete += 0 if aborted else 1
+        log(f"packet {number}: alpha {model.alpha}, theta {model.theta}, delta {model.delta}"
+            + (f", reset {abort - ls2_ready} cycles into the LS2 pass" if aborted else ""))
+
+        raw_rows = [r for r in write_rows if ls1_ready < r[0] <= ls1_ready + LAST_RAW_WRITE and not r[2]]
+        final_rows = [r for r in write_rows
+                      if ls2_ready < r[0] <= min(ls2_ready + LAST_FINAL_WRITE, abort) and r[2]]
+        if aborted:
+            written = len(final_rows)
+            check.expect(0 < written < fx.PASS_PAIRS, f"packet {number}: {written} final writes before reset")
+            check.expect(not [r for r in write_rows if abort < r[0] <= abort + 30],
+                         f"packet {number}: channel written after reset")
+        for label, rows, values, first, last in (
+                ("raw", raw_rows, model.raw, FIRST_RAW_WRITE, LAST_RAW_WRITE),
+                ("final", final_rows, model.final, FIRST_RAW_WRITE + 16, LAST_FINAL_WRITE)):
+            if label == "final" and aborted:
+                pass
+            else:
+                check.expect(len(rows) == fx.PASS_PAIRS, f"packet {number}: {len(rows)} {label} writes")
+            if rows and not (label == "final" and aborted):
+                start = ls1_ready if label == "raw" else ls2_ready
+                check.expect(rows[0][0] - start == first and rows[-1][0] - start == last,
+                             f"packet {number}: {label} writes from {rows[0][0] - start} to {rows[-1][0] - start}")
+            for c, (cycle, addr, _, words) in enumerate(rows):
+                check.expect(addr == pairs[c], f"packet {number}: {label} write {c} at pair {addr}")
+                for a in range(scenario.num_ant):
+                    for e in range(2):
+                        k = 2 * c - fx.USED_HALF + e
+                        check.expect(words[a][e] == values[a][k],
+                                     f"packet {number} {label} antenna {a} bin {k}: {words[a][e]} != {values[a][k]}")
+
+        angles = [r for r in angle_rows if ls1_ready < r[0] <= min(ls2_ready + CORR_AT, abort)]
+        check.expect(len(angles) == (1 if aborted else 2), f"packet {number}: {len(angles)} angles")
+        if angles:
+            check.expect(angles[0][0] - ls1_ready == ALPHA_AT - 1, f"alpha after {angles[0][0] - ls1_ready}")
+            check.expect(fx.wrap(angles[0][2], 16) == model.alpha, f"alpha {angles[0][2]} != {model.alpha}")
+        if len(angles) == 2:
+            check.expect(fx.wrap(angles[1][2], 16) == model.theta, f"theta {angles[1][2]} != {model.theta}")
+
+        expected = model.pilot_estimates(scenario.pilot_table)
+        if aborted:
+            got_rows = [r for r in pilh_rows[pilh_at:] if r[0] < abort]
+            pilh_at += len(got_rows)
+            expected = expected[:len(got_rows)]
+            check.expect(len(got_rows) > 0, f"packet {number}: no pilot estimate before reset")
+            compare_pilots(check, scenario, got_rows, expected, ls2_ready)
+            log(f"packet {number}: {written} final words and {len(got_rows)} pilot estimates before reset")
+            continue
+
+        done = [r for r in done_rows if ls2_ready < r[0] <= ls2_ready + DONE_AT]
+        check.expect(len(done) == 1 and done[0][0] - ls2_ready == DONE_AT and done[0][1] == ls1.pkt,
+                     f"packet {number}: chest_done {done}")
+        corr = [r for r in corr_rows if ls2_ready < r[0] <= ls2_ready + CORR_AT]
+        check.expect(len(corr) == 1 and corr[0][0] - ls2_ready == CORR_AT, f"packet {number}: corr {corr}")
+        if corr:
+            check.expect(corr[0][1] == ls1.pkt and fx.wrap(corr[0][2], 32) == model.delta,
+                         f"packet {number}: delta {corr[0][2]} != {model.delta}")
+
+        got_rows = pilh_rows[pilh_at:pilh_at + len(expected)]
+        pilh_at += len(expected)
+        check.expect(len(got_rows) == len(expected), f"packet {number}: {len(got_rows)} pilot estimates")
+        compare_pilots(check, scenario, got_rows, expected, ls2_ready)
+
+        reads = [r for r in ch_rows if r[0] > done[0][0]][:fx.PASS_PAIRS] if done else []
+        check.expect(len(reads) == fx.PASS_PAIRS, f"packet {number}: {len(reads)} channel reads")
+        for c, row in enumerate(reads):
+            check.expect(row[1] == pairs[c], f"channel read {c} of pair {row[1]}")
+            for a in range(scenario.num_ant):
+                for e in range(2):
+                    k = 2 * c - fx.USED_HALF + e
+                    got = (row[2 + 4 * a + 2 * e], row[3 + 4 * a + 2 * e])
+                    check.expect(got == model.final[a][k], f"channel read bin {k}: {got} != {model.final[a][k]}")
+        log(f"packet {number}: raw, final, angles, correction, pilots and reads compared")
+    check.expect(len(done_rows) == complete, f"{len(done_rows)} chest_done for {complete} packets")
+    check.expect(len(corr_rows) == complete, f"{len(corr_rows)} corrections for {complete} packets")
+    check.expect(pilh_at == len(pilh_rows), f"{len(pilh_rows) - pilh_at} extra pilot estimates")
+    return models
+
+
+def compare_pilots(check, scenario, got_rows, expected, ls2_ready):
+    for row, (entry, values) in zip(got_rows, expected):
+        got = [(row[2 + 2 * a], row[3 + 2 * a]) for a in range(scenario.num_ant)]
+        check.expect(row[1] == entry and got == values, f"pilot estimate {row[1]}: {got} != {entry} {values}")
+        check.expect(row[0] <= ls2_ready + LAST_FINAL_WRITE + 16, f"pilot estimate {entry} late")
+
+
+def base_scenario(num_ant, seed):
+    rng = np.random.default_rng(seed)
+    taps = default_taps()
+    settings = [{"cp_long": 0, "smooth_en": 1, "taps": taps},
+                {"cp_long": 1, "smooth_en": 0, "taps": taps}]
+    scenario = Scenario(num_ant, rng.integers(0, 4, fx.FFT_N), pilot_table_with_collisions(), settings)
+    return rng, scenario
+
+
+def add_packet(scenario, rng, pkt, responses, amplitude, noise, theta_turns, num_data, lead_gap):
+    cp_long = scenario.settings[pkt]["cp_long"]
+    gap = SYMBOL_CYCLES[cp_long] - fx.PAIRS
+    symbols = packet_symbols(rng, scenario, pkt, responses, amplitude, noise, theta_turns, num_data)
+    scenario.symbols += symbols
+    scenario.gaps += [lead_gap] + [gap] * (len(symbols) - 1)
+
+
+def directory_of():
+    directory = os.environ.get("CK_BUILD_DIR")
+    assert directory, "CK_BUILD_DIR is not set"
+    return directory
+
+
+@cocotb.test()
+async def delay_20_unbiased(dut):
+    """A pure delay of 20 samples comes out of the smoother unbiased and bit-exact."""
+    directory = directory_of()
+    num_ant = num_antennas(dut)
+    rng, scenario = base_scenario(num_ant, 20)
+    responses = [channel([20], [np.exp(2j * np.pi * (0.1 + 0.2 * a))]) for a in range(num_ant)]
+    add_packet(scenario, rng, 0, responses, 8000.0, 0.0, 0.0, 2, 40)
+    await run_stream(dut, directory, scenario)
+
+    check = Checker("delay_20_unbiased")
+    sym_rows = check_bin_store(check, directory, scenario)
+    models = check_chest(check, directory, scenario, sym_rows)
+
+    truth = 8000.0 / np.sqrt(2) * np.array(responses)
+    floating = fl.FloatChest(scenario.long_qpsk, scenario.settings[0]["taps"] / 256.0)
+    ls1, ls2 = scenario.symbols[0], scenario.symbols[1]
+    estimate = floating.run(ls1.y_re + 1j * ls1.y_im, ls2.y_re + 1j * ls2.y_im)
+    plain = floating.smooth(floating.average, remove_slope=False)
+    used = fl.used_bins()
+    fixed = fl.to_complex(models[0].final)
+    for a in range(num_ant):
+        rtl_error = fixed[a][used] / truth[a][used] - 1
+        float_error = estimate[a][used] / truth[a][used] - 1
+        plain_error = plain[a][used] / truth[a][used] - 1
+        log(f"antenna {a}: bias fixed {abs(rtl_error.mean()):.2e}, floating {abs(float_error.mean()):.2e},"
+            f" without slope removal {abs(plain_error.mean()):.2e}")
+        check.expect(abs(float_error.mean()) < 1e-4, f"floating smoother biased by {abs(float_error.mean())}")
+        check.expect(abs(rtl_error.mean()) < 5e-4, f"fixed smoother biased by {abs(rtl_error.mean())}")
+        check.expect(np.sqrt(np.mean(abs(rtl_error) ** 2)) < 1e-3, "fixed estimate off the channel")
+        check.expect(abs(plain_error.mean()) > 0.05, "smoothing without slope removal shows no bias")
+        slope = -20 / fx.FFT_N * 65536
+        check.expect(abs(fx.wrap(models[0].alpha - round(slope), 16)) <= 2,
+                     f"alpha {models[0].alpha} for a 20-sample delay ({slope:.1f})")
+    check.finish()
+
+
+@cocotb.test()
+async def multipath_two_packets(dut):
+    """Noisy multipath with a residual offset, then a CP 128 packet with smoothing off."""
+    directory = directory_of()
+    num_ant = num_antennas(dut)
+    rng, scenario = base_scenario(num_ant, 31)
+    responses = []
+    for a in range(num_ant):
+        gains = (rng.standard_normal(4) + 1j * rng.standard_normal(4)) * np.exp(-np.arange(4) / 2)
+        gains /= np.sqrt(np.sum(abs(gains) ** 2))
+        responses.append(channel([12, 15, 19, 26], gains))
+    theta = 0.013
+    add_packet(scenario, rng, 0, responses, 6000.0, 6000.0 * 0.03, theta, 3, 20)
+    flat = [channel([3], [0.9]) for _ in range(num_ant)]
+    add_packet(scenario, rng, 1, flat, 5000.0, 50.0, -0.021, 1, 600)
+    await run_stream(dut, directory, scenario)
+
+    check = Checker("multipath_two_packets")
+    sym_rows = check_bin_store(check, directory, scenario)
+    models = check_chest(check, directory, scenario, sym_rows)
+
+    for model, want, cp_long in ((models[0], theta, 0), (models[1], -0.021, 1)):
+        measured = fx.wrap(model.theta, 16) / 65536
+        log(f"rotation per symbol {measured:.5f} turns, applied {want:.5f}")
+        check.expect(abs(measured - want) < 2e-3, f"theta {measured} for {want}")
+        period = 640 if cp_long else 576
+        check.expect(abs(model.delta - want * 2 ** 32 / period) < 2e-3 * 2 ** 32 / period,
+                     f"delta {model.delta} for {want}")
+
+    floating = fl.FloatChest(scenario.long_qpsk, scenario.settings[0]["taps"] / 256.0)
+    ls1, ls2 = scenario.symbols[0], scenario.symbols[1]
+    estimate = floating.run(ls1.y_re + 1j * ls1.y_im, ls2.y_re + 1j * ls2.y_im)
+    used = fl.used_bins()
+    fixed = fl.to_complex(models[0].final)
+    for a in range(num_ant):
+        scale = np.sqrt(np.mean(abs(estimate[a][used]) ** 2))
+        difference = np.sqrt(np.mean(abs(fixed[a][used] - estimate[a][used]) ** 2)) / scale
+        log(f"antenna {a}: fixed against floating smoother {difference:.2e}")
+        check.expect(difference < 2e-3, f"fixed smoother differs from floating by {difference}")
+
+    average = fl.to_complex(models[1].average)
+    final = fl.to_complex(models[1].final)
+    check.expect(np.array_equal(average, final), "smoothing off changed the average")
+    check.finish()
+
+
+@cocotb.test()
+async def reset_during_ls2_pass(dut):
+    """A reset in the middle of the LS2 pass, then a packet from the first cycle after it."""
+    directory = directory_of()
+    num_ant = num_antennas(dut)
+    rng, scenario = base_scenario(num_ant, 47)
+    responses = [channel([5, 9], [0.8, 0.4j]) for _ in range(num_ant)]
+    add_packet(scenario, rng, 0, responses, 7000.0, 40.0, 0.004, 0, 30)
+    reset_length = 3
+    add_packet(scenario, rng, 1, responses, 7000.0, 40.0, -0.006, 2, 100 + reset_length)
+    scenario.symbols[2].reset_before = reset_length
+    scenario.settings[1]["smooth_en"] = 1
+    await run_stream(dut, directory, scenario)
+
+    check = Checker("reset_during_ls2_pass")
+    sym_rows = check_bin_store(check, directory, scenario)
+    check_chest(check, directory, scenario, sym_rows)
+    check.finish()
+
+
+@cocotb.test()
+async def saturation_and_extreme_taps(dut):
+    """Full-scale bins and taps at their limits drive every saturation point."""
+    directory = directory_of()
+    num_ant = num_antennas(dut)
+    rng, scenario = base_scenario(num_ant, 53)
+    taps = np.zeros((fx.SMOOTH_HALF + 1, fx.SMOOTH_HALF + 1), np.int64)
+    for h in range(fx.SMOOTH_HALF + 1):
+        taps[h, 0] = 511
+        taps[h, 1:h + 1] = [(-512 if j % 2 else 300) for j in range(1, h + 1)]
+    scenario.settings[0]["taps"] = taps
+    responses = [channel([2, 6], [1.0, 0.7j]) for _ in range(num_ant)]
+    add_packet(scenario, rng, 0, responses, 15000.0, 30.0, 0.002, 1, 30)
+    ls1, ls2 = scenario.symbols[0], scenario.symbols[1]
+    for k in (-200, -199, -1, 1, 2, 57, 58, 59, 199, 200):
+        n = k % fx.FFT_N
+        code = int(scenario.long_qpsk[n])
+        for a in range(num_ant):
+            # Full-scale inputs, which saturate the raw estimate where the code is 3
+            value = -32768 if code == 3 else (32767 if code == 0 else -32768)
+            ls1.y_re[a][n] = ls1.y_im[a][n] = value
+            ls2.y_re[a][n] = ls2.y_im[a][n] = -value if value != -32768 else 32767
+    await run_stream(dut, directory, scenario)
+
+    check = Checker("saturation_and_extreme_taps")
+    sym_rows = check_bin_store(check, directory, scenario)
+    models = check_chest(check, directory, scenario, sym_rows)
+    final = models[0].final[0]
+    clipped = sum(1 for k in fx.pass_bins() if abs(final[k][0]) == 32767 or final[k][0] == -32768)
+    raw_clipped = sum(1 for k in fx.pass_bins() if 32767 in models[0].raw[0][k])
+    log(f"{clipped} final and {raw_clipped} raw values at full scale")
+    check.expect(clipped > 0 and raw_clipped > 0, "no value reached a saturation point")
+    check.finish()
+
+
+@cocotb.test()
+async def packet_without_ls2(dut):
+    """A packet that stops after LS1 leaves no estimate, and the next packet is exact."""
+    directory = directory_of()
+    num_ant = num_antennas(dut)
+    rng, scenario = base_scenario(num_ant, 61)
+    responses = [channel([4, 11], [0.9, -0.4]) for _ in range(num_ant)]
+    add_packet(scenario, rng, 0, responses, 6000.0, 60.0, 0.003, 0, 20)
+    scenario.symbols.pop()
+    scenario.gaps.pop()
+    scenario.settings[1]["smooth_en"] = 1
+    scenario.settings[1]["cp_long"] = 0
+    add_packet(scenario, rng, 1, responses, 6000.0, 60.0, -0.004, 1, 40)
+    await run_stream(dut, directory, scenario)
+
+    check = Checker("packet_without_ls2")
+    sym_rows = check_bin_store(check, directory, scenario)
+    models = check_chest(check, directory, scenario, sym_rows)
+    check.expect(len(models) == 1, f"{len(models)} complete packets modelled")
+    check.finish()
