@@ -1,0 +1,357 @@
+Alignment buffer, framer and packet sequencer
+=============================================
+
+These three units hold no arithmetic beyond index sums. They decide which
+derotated samples form each FFT window, when each window leaves, which packet
+context it belongs to, and when the detector may look for the next packet.
+This section gives every rule exactly, so that you can model the windows, the
+tags and the strobes cycle by cycle without reading the RTL.
+
+All indices are the sample indices of the microarchitecture: a 16-bit sample
+index ``SIDX_W`` that wraps, and the 15-bit pair index ``PIDX_W`` of the first
+sample of a pair. Indices are compared by their wrapping difference taken as
+a signed number of the same width. A cycle number ``t`` below counts clock
+cycles. An input in cycle ``t`` is sampled by the clock edge that ends cycle
+``t``, and an output in cycle ``t`` is the value its flop holds during cycle
+``t``. ``P`` is the symbol period of a packet, 576 samples when the
+context field ``cp_long`` is 0 and 640 when it is 1.
+
+Alignment buffer
+----------------
+
+The buffer holds, for every antenna, the last ``ALIGN_DEPTH`` = 1,024 sample
+pairs (2,048 samples) of the derotated stream. The worst-case decision latency
+is about 1,536 samples (CP 128, Nc 64, back-off 128, tolerance 64 and the
+correlator pipeline). The buffer is rounded up to 1,024 pairs so that the RAM
+address is the low 10 bits of the pair index and no modulo arithmetic is
+needed.
+
+Each antenna has a ``ck_ram_1r1w`` of 1,024 words holding one
+``ck_derot_pair_t`` (48 bits). The word of antenna 0 is 56 bits wide and also
+holds the two NCO versions of the pair in bits 55:48 (bits 51:48 for the
+earlier sample, bits 55:52 for the later one), because the versions are the
+same for every antenna and fit in the spare width of the RAM macros.
+
+Write side
+   In every cycle with ``rot_valid`` high, pair ``rot_pidx`` is written at
+   address ``rot_pidx[9:0]``. The write progress ``wr_next_pidx`` is
+   ``rot_pidx + 1`` of the latest write, registered, so it is valid from the
+   cycle after the write. It is 0 after reset. A pair with index ``q`` is
+   present in cycle ``t`` when ``wr_next_pidx(t) - q`` is greater than zero.
+
+Read side
+   The framer presents ``rd_en`` and ``rd_pidx``. The pair (all antennas and
+   both versions) appears on ``rd_data`` and ``rd_ver`` in the next cycle. A
+   read of a pair written in the same cycle returns the older contents.
+
+Capacity check
+   The framer reports the oldest pair it still needs on ``keep_valid`` and
+   ``keep_pidx``. An assertion fails when a write finds ``rot_pidx -
+   keep_pidx`` at or above 1,024 while ``keep_valid`` is high, that is when
+   the write side would overwrite a pair that the framer has not yet read.
+   While the framer issues a packet, the distance between the write side and
+   the next window does not grow, because a window leaves at most once every
+   ``P / 2`` cycles while the input delivers at most ``P`` samples in that
+   time (see the issue rule below). The capacity therefore needs to cover only
+   the distance at the decision, about 1,536 samples, plus one sample for
+   every early slip.
+
+Framer
+------
+
+The framer keeps one record for each packet bit. A record becomes active when
+a fine-timing decision with ``dec_ok`` set arrives for its packet bit
+(``dec_pkt``, driven from the sequencer's ``cur_pkt``). It holds the start
+sample ``s`` of the next window, the number of windows already issued ``k``,
+the windows still to come, and the pending slip flag. The record of the head
+packet is the one being issued. The head moves to the other packet bit when
+the head's last window is issued, and it is set to ``dec_pkt`` by a decision
+that arrives while the head record is inactive.
+
+Decision
+   ``dec_valid`` with ``dec_ok`` set in cycle ``d`` sets ``s = dec_start_sidx``
+   and ``k = 0`` in the record of ``dec_pkt``, active from cycle ``d + 1``.
+   ``dec_valid`` with ``dec_ok`` clear is a sync failure. It changes no record,
+   which discards the samples held for the packet, because nothing in the
+   buffer is reserved before a decision. A decision for a packet bit whose
+   record is still active is a contract violation: it is ignored and flagged
+   by an assertion.
+
+Windows of a packet
+   A packet has ``num_data + 2`` windows, with ``num_data`` taken from
+   ``ctx_slots[pkt]``. Window ``k`` starts at sample ``s_k = dec_start_sidx +
+   k * P + n_late - n_early``, where ``n_late`` and ``n_early`` count the
+   accepted slip requests of the packet that apply to windows up to ``k``. It
+   covers samples ``s_k`` to ``s_k + 511`` and needs pairs ``s_k >> 1`` to
+   ``(s_k + 511) >> 1``.
+
+Issue rule
+   Window ``k`` of the head packet is issued in the first cycle ``I`` in which
+   all of the following hold:
+
+   #. the head record is active (``I`` is at least ``d + 1``),
+   #. the last pair of the window was present in cycle ``I - 1``, that is
+      ``wr_next_pidx(I - 1) - ((s_k + 511) >> 1)`` is greater than zero. A
+      pair written in cycle ``w`` therefore allows ``I = w + 2`` at the
+      earliest,
+   #. ``I`` is at least ``I_prev + P_prev / 2``, where ``I_prev`` is the issue
+      cycle of the previous window of any packet and ``P_prev`` the period of
+      that window's packet. After reset there is no previous window,
+   #. no decision with ``dec_ok`` set and no accepted slip request arrived in
+      cycle ``I - 1``,
+   #. ``seq_abort`` is low in cycle ``I``.
+
+   The spacing rule keeps the cadence of the units below at one window every
+   ``P / 2`` cycles or slower, so a backlog after the decision or after an
+   input gap never compresses it. The presence rule alone decides the issue
+   time when the input lags behind, and a packet followed by input valid held
+   low is issued completely, because all of its samples are present.
+
+Window timing
+   The window issued in cycle ``I`` reads pairs ``(s_k >> 1) + j`` for ``j``
+   from 0 to 256 in cycles ``I + 1 + j``. ``win_valid`` is high for the 256
+   cycles ``I + 4`` to ``I + 259``, with ``win_first`` in cycle ``I + 4``.
+   The read of pair 256 is used only for an odd start.
+
+Realignment
+   In window cycle ``i`` (0 to 255, cycle ``I + 4 + i``) element ``e`` of
+   ``win_data[a]`` is sample ``s_k + 2i + e`` of antenna ``a``. For an even
+   start this is element ``e`` of pair ``(s_k >> 1) + i``. For an odd start,
+   element 0 is element 1 of pair ``(s_k >> 1) + i`` and element 1 is element
+   0 of pair ``(s_k >> 1) + i + 1``.
+
+Tag
+   ``win_tag`` changes only in the cycle of ``win_first`` and holds for the
+   whole window and until the next ``win_first``.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 20 80
+
+      * - Field
+        - Value for window ``k`` of packet ``pkt``
+      * - ``pkt``
+        - the packet bit of the record
+      * - ``kind``
+        - ``CK_KIND_LS1`` for ``k = 0``, ``CK_KIND_LS2`` for ``k = 1``,
+          ``CK_KIND_DATA`` otherwise
+      * - ``index``
+        - ``k - 2`` for data windows, 0 for LS1 and LS2
+      * - ``last``
+        - 1 for ``k = num_data + 1``, the packet's final window (the final
+          data symbol when ``num_data`` is at least 1)
+      * - ``slip``
+        - 1 when at least one slip request was accepted for this window
+      * - ``nco_ver``
+        - the NCO version of sample ``s_k``, element ``s_k[0]`` of the
+          versions of pair ``s_k >> 1``
+
+End of packet
+   ``pkt_done`` is high with ``pkt_done_pkt`` in cycle ``I + 260`` of every
+   window whose tag has ``last`` set, the cycle after its last ``win_valid``.
+
+Slip requests
+   A request ``slip_valid`` with ``slip_req`` (``pkt``, ``late``) in cycle
+   ``t`` is accepted when the record of ``slip_req.pkt`` is active in cycle
+   ``t`` and the cycle is not the issue cycle of that packet's last window.
+   Otherwise it is discarded, which covers requests for a packet whose last
+   window has been issued and requests before the decision. An accepted
+   request moves the first window of its packet whose issue cycle is after
+   ``t``, and with it every later window, one sample later when ``late`` is 1
+   and one sample earlier when it is 0. A request in the issue cycle of a
+   window therefore applies to the window after it. The framer answers every
+   accepted request with ``slip_ack`` and ``slip_ack_req`` in cycle ``t + 1``.
+
+Abort
+   ``seq_abort`` in cycle ``t`` deactivates both records and clears their slip
+   flags. No window is issued in cycle ``t`` or later. A window already issued
+   completes its 256 cycles and its ``pkt_done``, so the FFT always receives
+   whole windows.
+
+Packet sequencer
+----------------
+
+``ck_rx_ctrl`` follows one packet at a time through search, acquisition,
+fine search and run. The document Packet sequence describes the states and
+the events that move between them. The rules that a model needs are these.
+
+Packet bit and contexts
+   The sequencer keeps ``fill_pkt``, the bit that the next detected packet
+   receives, 0 after reset. At ``agc_freeze`` in search, ``ctx_slots[fill_pkt]``
+   is loaded with ``ctx_next`` and ``cur_pkt`` is set to ``fill_pkt``. A
+   decision with ``dec_ok`` set in fine search sets ``fill_pkt`` to the other
+   bit. A packet that ends with a false trigger or a sync failure leaves
+   ``fill_pkt`` unchanged, so its slot is reused, and the slot of a packet
+   whose tail is still being issued is never overwritten.
+
+Antenna mask
+   ``ant_mask`` is ``ctx_slots[cur_pkt].ant_mask`` in acquisition, fine
+   search and run, and ``ctx_next.ant_mask`` in idle and search.
+
+Re-arm index
+   In run, the sequencer tracks the input stream ``smp_valid``,
+   ``smp_pidx``. It re-arms the detector when the last sample of the packet
+   has entered, which is sample ``R - 1`` with ``R = dec_start_sidx +
+   (num_data + 2) * P + n_late - n_early``. Because a packet can be longer
+   than the index space, ``R`` is reached by stepping a bound from
+   ``dec_start_sidx + P`` one period at a time, ``num_data + 1`` times, each
+   step taken in a cycle in which the input has passed the bound. The input
+   has passed a bound ``b`` in cycle ``u`` when ``2 * (m + 1) - b`` is not
+   negative for the pair ``m`` of the latest sample cycle before ``u``.
+   ``rearm`` is high two cycles after the sample cycle whose pair holds sample
+   ``R - 1``. When the decision arrives after the input has already passed
+   some bounds, each of them takes one cycle, so ``rearm`` comes at most
+   ``num_data + 3`` cycles after the decision. The slips counted in ``R`` are
+   those the framer acknowledged (``slip_ack`` for ``cur_pkt``) at least one
+   cycle before the final bound is passed.
+
+Strobes
+   Every strobe of the sequencer is registered and high in the cycle after
+   the event that causes it.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 36 64
+
+      * - Event in cycle ``t``
+        - Strobes in cycle ``t + 1``
+      * - ``agc_freeze`` in search, enable high
+        - ``stat_detect``
+      * - ``false_trig`` in acquisition, enable high
+        - ``stat_false_trig`` (the detector strobes ``agc_release`` itself)
+      * - ``dec_valid`` with ``dec_ok`` clear in fine search, enable high
+        - ``stat_sync_fail``, ``agc_release``, ``rearm``
+      * - final bound passed in run, enable high
+        - ``stat_packet``, ``agc_release``, ``rearm``
+      * - enable low in acquisition, fine search or run, or in search with
+          ``agc_freeze`` in the same cycle
+        - ``seq_abort``, and ``agc_release`` except in acquisition with
+          ``false_trig`` in the same cycle
+      * - enable low in search without ``agc_freeze``
+        - ``seq_abort``
+
+   A detection in the cycle in which enable is cleared is not counted, but
+   its freeze is answered with a release, so freeze and release always
+   alternate at the block's ports.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - From
+     - To
+   * - issue cycle ``I``
+     - ``win_first`` in ``I + 4``
+   * - write of a window's last pair in cycle ``w``
+     - issue no earlier than ``w + 2``
+   * - decision in cycle ``d``
+     - issue no earlier than ``d + 2``
+   * - accepted slip in cycle ``t``
+     - ``slip_ack`` in ``t + 1``, issue no earlier than ``t + 2``
+   * - last window issued in cycle ``I``
+     - ``pkt_done`` in ``I + 260``
+   * - sample cycle carrying sample ``R - 1``
+     - ``rearm`` and ``agc_release`` two cycles later
+
+Ports
+-----
+
+.. list-table:: ``ck_align_buffer``
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``rot_valid``, ``rot_pidx``, ``rot_data[a]``, ``rot_ver[1:0]``
+     - in
+     - derotated pair stream, written at the pair index
+   * - ``rd_en``, ``rd_pidx``
+     - in
+     - read request from the framer
+   * - ``rd_data[a]``, ``rd_ver[1:0]``
+     - out
+     - pair read, one cycle after ``rd_en``
+   * - ``wr_next_pidx``
+     - out
+     - one past the latest pair written
+   * - ``keep_valid``, ``keep_pidx``
+     - in
+     - oldest pair the framer still needs, for the capacity assertion
+
+.. list-table:: ``ck_framer``
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``ctx_slots``
+     - in
+     - packet contexts (``cp_long``, ``num_data``)
+   * - ``dec_valid``, ``dec_ok``, ``dec_pkt``, ``dec_start_sidx``
+     - in
+     - fine-timing decision and the packet bit it belongs to
+   * - ``slip_valid``, ``slip_req``
+     - in
+     - slip request (``ck_slip_req_t``)
+   * - ``slip_ack``, ``slip_ack_req``
+     - out
+     - accepted slip request, to the sequencer
+   * - ``seq_abort``
+     - in
+     - drop every packet not yet issued
+   * - ``buf_*``
+     - both
+     - alignment buffer read side, progress and keep pointer
+   * - ``win_valid``, ``win_first``, ``win_data[a]``, ``win_tag``
+     - out
+     - FFT windows
+   * - ``pkt_done``, ``pkt_done_pkt``
+     - out
+     - the packet's last window has been delivered
+
+.. list-table:: ``ck_rx_ctrl``
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``enable``, ``ctx_next``
+     - in
+     - accepted enable and committed packet settings
+   * - ``smp_valid``, ``smp_pidx``
+     - in
+     - input stream position
+   * - ``agc_freeze``, ``false_trig``, ``fall_valid``
+     - in
+     - detector events
+   * - ``dec_valid``, ``dec_ok``, ``dec_start_sidx``
+     - in
+     - fine-timing decision
+   * - ``slip_ack``, ``slip_ack_req``
+     - in
+     - accepted slips from the framer
+   * - ``ctx_slots``, ``cur_pkt``
+     - out
+     - packet contexts and the bit of the packet being acquired or run
+   * - ``arm``, ``rearm``
+     - out
+     - detector enable (level) and restart after a packet (strobe)
+   * - ``seq_abort``
+     - out
+     - enable cleared, to fine timing and the framer
+   * - ``agc_release``
+     - out
+     - acquisition ended, ORed at the top with the detector's release
+   * - ``ant_mask``
+     - out
+     - active antenna mask for the input stage
+   * - ``stat_state``, ``stat_detect``, ``stat_false_trig``,
+       ``stat_sync_fail``, ``stat_packet``
+     - out
+     - sequencer state and counter strobes

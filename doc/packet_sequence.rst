@@ -1,0 +1,150 @@
+Packet sequence
+===============
+
+The receiver acquires one packet at a time. The packet sequencer
+(``ck_rx_ctrl``) follows each packet from the detector's trigger to the
+moment its last sample has entered the input, and then lets the detector look
+for the next one. The framer issues the packet's windows from the alignment
+buffer on its own schedule, so the tail of one packet can still be in the
+FFT, the estimator and the equalizer while the next packet is being acquired.
+Two packet contexts make this overlap safe: each packet gets a packet bit at
+its trigger, its settings are copied into the context slot of that bit, and
+every window tag carries the bit.
+
+You can read the sequencer's state in the status registers. The rules that a
+model needs (cycle timing, the re-arm index, the strobe table) are in the
+arithmetic specification, in the section on the alignment buffer, framer and
+packet sequencer.
+
+States
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 44 34
+
+   * - State
+     - Code
+     - What the receiver is doing
+     - Antenna mask in use
+   * - idle
+     - 0
+     - Disabled. The detector is not armed and nothing is acquired.
+     - committed settings
+   * - search
+     - 1
+     - The detector is armed and looks for a plateau.
+     - committed settings
+   * - acquisition
+     - 2
+     - The detector has triggered and frozen the gain. It accumulates the
+       coarse frequency estimate, confirms the trigger, and waits for the
+       plateau to fall.
+     - the packet's context
+   * - fine search
+     - 3
+     - Fine timing searches LS1 and LS2 for the frame start.
+     - the packet's context
+   * - run
+     - 4
+     - The decision is made and the framer issues the packet's windows. The
+       sequencer waits for the packet's last sample to enter the input.
+     - the packet's context
+
+Normal packet
+-------------
+
+After enable is set, the sequencer moves from idle to search and arms the
+detector. At the trigger (``agc_freeze``) the committed packet settings are
+copied into the context slot of the next packet bit, that bit becomes the
+current packet, and the state moves to acquisition. The plateau fall
+(``fall_valid``) opens the fine search. A decision that passes the sync
+checks moves the state to run, and the next trigger will take the other
+packet bit.
+
+In run the sequencer counts the packet's symbols as they enter the input. The
+packet ends at ``R = start + (num_data + 2) * P``, moved by one sample for
+every slip the framer has accepted, where ``start`` is the first sample of the
+LS1 window. Two cycles after the input has delivered sample ``R - 1`` the
+sequencer strobes ``rearm`` and ``agc_release``, counts the packet, and
+returns to search. The detector can therefore trigger on a packet that
+follows directly, while the framer is still issuing the last windows of the
+previous one.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 16 38
+
+   * - Event
+     - From
+     - To
+     - Strobes and counters
+   * - enable set
+     - idle
+     - search
+     - none
+   * - trigger (``agc_freeze``)
+     - search
+     - acquisition
+     - detection counted
+   * - false trigger (``false_trig``)
+     - acquisition
+     - search
+     - false trigger counted, the detector releases the gain and re-arms
+       itself
+   * - plateau fall (``fall_valid``)
+     - acquisition
+     - fine search
+     - none
+   * - decision passed (``dec_ok`` set)
+     - fine search
+     - run
+     - none
+   * - sync failure (``dec_ok`` clear)
+     - fine search
+     - search
+     - sync failure counted, ``agc_release``, ``rearm``
+   * - last sample of the packet entered
+     - run
+     - search
+     - packet counted, ``agc_release``, ``rearm``
+   * - enable cleared
+     - any but idle
+     - idle
+     - ``seq_abort``, and ``agc_release`` if the gain is frozen
+
+An event that does not belong to the current state is ignored. The detector
+and fine timing produce their events only in the states shown, and the
+sequencer checks this with assertions.
+
+Packet bits
+-----------
+
+The first packet after reset gets bit 0. A packet that passes its sync checks
+gives the next packet the other bit. A packet that ends in a false trigger or
+a sync failure gives its bit to the next packet, because it never issued a
+window. The slot of a packet whose windows are still being issued is
+therefore never overwritten.
+
+Enable cleared
+--------------
+
+Clearing enable stops the receiver at once. The sequencer goes to idle,
+strobes ``seq_abort`` to fine timing and the framer, and releases the gain if
+a trigger has frozen it and no release has followed, including a trigger in
+the same cycle. The framer issues no further window. A window that it has
+already started completes its 256 cycles, so the FFT never sees a partial
+window, and the units below discard it under their own rules for a disabled
+receiver. When you set enable again, the sequencer starts in search with
+the committed settings.
+
+Reset
+-----
+
+Reset returns the sequencer to idle, clears both context slots and gives the
+next packet bit 0. The framer drops both packet records and stops any window
+at once, and the alignment buffer forgets its write progress. Samples, tags
+and strobes are accepted from the first cycle after reset.

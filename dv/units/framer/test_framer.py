@@ -1,0 +1,672 @@
+"""Alignment buffer, framer and packet sequencer tests."""
+
+import os
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import framer_model as fm
+
+NUM_ANT = 4
+ROT_DELAY = 12
+DEC_LAG = 1400
+FREEZE_LEAD = 768
+FALL_LEAD = 64
+SHORT_SECTION = 1024
+DRAIN = 700
+SEED = 20261220
+
+
+def version_of_pair(pidx):
+    """NCO version of both samples of a pair. It steps between any two
+    neighbouring samples, so that a tag taken from the wrong one shows."""
+    return tuple((7 * (2 * pidx + e) // 5) % 16 for e in (0, 1))
+
+
+def log(message):
+    print(f"framer: {message}", flush=True)
+
+
+class Builder:
+    """Cycle-by-cycle stimulus for the harness."""
+
+    def __init__(self, length):
+        self.inputs = [fm.Inputs() for _ in range(length)]
+        self.pair_cycle = {}
+        self.packets = []
+
+    def __len__(self):
+        return len(self.inputs)
+
+    def set(self, cycle, **fields):
+        for name, value in fields.items():
+            setattr(self.inputs[cycle], name, value)
+
+    def fill(self, begin, end, **fields):
+        for cycle in range(begin, min(end, len(self.inputs))):
+            self.set(cycle, **fields)
+
+    def context(self, begin, cp_long, num_data, ant_mask=0xF):
+        self.fill(begin, len(self.inputs), cp_long=cp_long, num_data=num_data, ant_mask=ant_mask)
+
+    def stream(self, begin, valid, first_pidx=0, rot_delay=ROT_DELAY):
+        """Number the input pairs on every valid cycle from begin on, and
+        repeat them on the derotated stream rot_delay cycles later."""
+        self.pair_cycle = {}
+        pidx = first_pidx
+        for offset, bit in enumerate(valid):
+            cycle = begin + offset
+            if cycle >= len(self.inputs):
+                break
+            if bit:
+                self.set(cycle, smp_valid=1, smp_pidx=pidx % fm.PIDX_MOD)
+                self.pair_cycle[pidx] = cycle
+                rot = cycle + rot_delay
+                if rot < len(self.inputs):
+                    self.set(
+                        rot,
+                        rot_valid=1,
+                        rot_pidx=pidx % fm.PIDX_MOD,
+                        rot_ver=version_of_pair(pidx % fm.PIDX_MOD),
+                    )
+                pidx += 1
+
+    def sample_cycle(self, sample):
+        return self.pair_cycle[sample // 2]
+
+    def packet(self, start, ok=True, freeze=True, fall=True, decide=True):
+        """Place the detector and timing events of a packet whose LS1 window
+        starts at sample start."""
+        events = {}
+        if freeze:
+            events["freeze"] = self.sample_cycle(start - FREEZE_LEAD)
+            self.set(events["freeze"], agc_freeze=1)
+        if fall:
+            events["fall"] = self.sample_cycle(start - FALL_LEAD)
+            self.set(events["fall"], fall_valid=1)
+        if decide:
+            events["decision"] = self.sample_cycle(start + DEC_LAG) + ROT_DELAY
+            self.set(events["decision"], dec_valid=1, dec_ok=int(ok), dec_start=start % fm.SIDX_MOD)
+        self.packets.append((start, events))
+        return events
+
+    def slip(self, cycle, pkt, late):
+        self.set(cycle, slip_valid=1, slip_pkt=pkt, slip_late=int(late))
+
+    def words(self):
+        for item in self.inputs:
+            word = item.rst_n
+            word |= item.enable << 1
+            word |= item.smp_valid << 2
+            word |= item.smp_pidx << 3
+            word |= item.rot_valid << 18
+            word |= item.rot_pidx << 19
+            word |= (item.rot_ver[0] | item.rot_ver[1] << 4) << 34
+            word |= item.agc_freeze << 42
+            word |= item.false_trig << 43
+            word |= item.fall_valid << 44
+            word |= item.dec_valid << 45
+            word |= item.dec_ok << 46
+            word |= item.dec_start << 47
+            word |= item.slip_valid << 63
+            word |= item.slip_pkt << 64
+            word |= item.slip_late << 65
+            word |= item.cp_long << 66
+            word |= item.num_data << 67
+            word |= item.ant_mask << 77
+            yield f"{word:032x}"
+
+
+def new_builder(length, reset_cycles=4):
+    builder = Builder(length)
+    builder.fill(0, reset_cycles, rst_n=0)
+    return builder
+
+
+def continuous(length):
+    return [1] * length
+
+
+def random_valid(length, seed, density=0.6):
+    rng = random.Random(seed)
+    return [int(rng.random() < density) for _ in range(length)]
+
+
+def packet_end(start, cp_long, num_data, slips=0):
+    return start + (num_data + 2) * fm.period(cp_long) + slips
+
+
+def decode_sample(word):
+    re = word & 0xFFF
+    im = (word >> 12) & 0xFFF
+    return (re | (im & 0xF) << 12, (im >> 8) & 0x3)
+
+
+def parse_output(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            numbers = [int(value) for value in fields[:20]]
+            row = {
+                "cycle": numbers[0],
+                "win_valid": numbers[1],
+                "win_first": numbers[2],
+                "tag": tuple(numbers[3:9]),
+                "pkt_done": numbers[9],
+                "pkt_done_pkt": numbers[10],
+                "slip_ack": numbers[11],
+                "slip_ack_req": (numbers[12], numbers[13]),
+                "rearm": numbers[14],
+                "agc_release": numbers[15],
+                "seq_abort": numbers[16],
+                "stat": numbers[17],
+                "state": numbers[18],
+                "cur_pkt": numbers[19],
+                "levels": int(fields[20], 16),
+                "data": [None if "x" in value else int(value, 16) for value in fields[21:]],
+            }
+            rows.append(row)
+    return rows
+
+
+class RtlResult:
+    """Windows and strobes seen at the harness outputs."""
+
+    def __init__(self, rows):
+        self.windows = []
+        self.pkt_done = []
+        self.slip_ack = []
+        self.strobes = {name: [] for name in fm.STROBES}
+        self.states = []
+        self.cur_pkt = {}
+        self.levels = {}
+        self.errors = []
+        stat_names = ["stat_packet", "stat_sync_fail", "stat_false_trig", "stat_detect"]
+        current = None
+        last_state = None
+        for row in rows:
+            cycle = row["cycle"]
+            if row["state"] != last_state:
+                self.states.append((cycle, row["state"]))
+                last_state = row["state"]
+            self.cur_pkt[cycle] = row["cur_pkt"]
+            self.levels[cycle] = row["levels"]
+            if row["pkt_done"]:
+                self.pkt_done.append((cycle, row["pkt_done_pkt"]))
+            if row["slip_ack"]:
+                self.slip_ack.append((cycle,) + row["slip_ack_req"])
+            for name in ("rearm", "agc_release", "seq_abort"):
+                if row[name]:
+                    self.strobes[name].append(cycle)
+            for bit, name in enumerate(stat_names):
+                if row["stat"] >> bit & 1:
+                    self.strobes[name].append(cycle)
+            if row["win_first"]:
+                current = {"first": cycle, "tag": row["tag"], "data": [], "last_cycle": cycle - 1}
+                self.windows.append(current)
+            if row["win_valid"]:
+                if current is None:
+                    self.errors.append(f"win_valid without a window at cycle {cycle}")
+                    continue
+                if cycle != current["last_cycle"] + 1:
+                    self.errors.append(f"gap inside the window at {current['first']}")
+                if row["tag"] != current["tag"]:
+                    self.errors.append(f"tag changed inside the window at {current['first']}")
+                current["last_cycle"] = cycle
+                current["data"].append(row["data"])
+
+
+def compare(name, expected, actual):
+    """Compare model and harness results and return the failures."""
+    failures = list(actual.errors)
+    if len(expected.windows) != len(actual.windows):
+        failures.append(
+            f"{len(actual.windows)} windows, expected {len(expected.windows)}: "
+            f"first cycles {[w['first'] for w in actual.windows]} "
+            f"against {[w.first for w in expected.windows]}"
+        )
+    for number, (model, rtl) in enumerate(zip(expected.windows, actual.windows)):
+        where = f"window {number} (model start {model.start})"
+        if model.first != rtl["first"]:
+            failures.append(f"{where}: win_first at {rtl['first']}, expected {model.first}")
+        if model.tag() != rtl["tag"]:
+            failures.append(f"{where}: tag {rtl['tag']}, expected {model.tag()}")
+        if len(rtl["data"]) != model.length:
+            failures.append(f"{where}: {len(rtl['data'])} cycles, expected {model.length}")
+            continue
+        for i, words in enumerate(rtl["data"]):
+            for antenna, word in enumerate(words):
+                if word is None:
+                    failures.append(f"{where}: cycle {i} antenna {antenna} is unknown")
+                    break
+                got = [decode_sample(word >> (24 * e)) for e in (0, 1)]
+                want = fm.expected_pair(model.start, i, antenna)
+                if got != want:
+                    failures.append(f"{where}: cycle {i} antenna {antenna} holds {got}, expected {want}")
+                    break
+            if failures and failures[-1].startswith(where + ": cycle"):
+                break
+    if expected.pkt_done != actual.pkt_done:
+        failures.append(f"pkt_done {actual.pkt_done}, expected {expected.pkt_done}")
+    if expected.slip_ack != actual.slip_ack:
+        failures.append(f"slip_ack {actual.slip_ack}, expected {expected.slip_ack}")
+    for strobe in fm.STROBES:
+        if expected.strobes[strobe] != actual.strobes[strobe]:
+            failures.append(
+                f"{strobe} at {actual.strobes[strobe]}, expected {expected.strobes[strobe]}"
+            )
+    if expected.states != actual.states:
+        failures.append(f"states {actual.states}, expected {expected.states}")
+    for cycle, value in actual.cur_pkt.items():
+        if cycle < len(expected.cur_pkt) and expected.cur_pkt[cycle] != value:
+            failures.append(f"cur_pkt {value} at {cycle}, expected {expected.cur_pkt[cycle]}")
+            break
+    for cycle, value in actual.levels.items():
+        if cycle < len(expected.levels) and expected.levels[cycle] != value:
+            failures.append(
+                f"arm and antenna mask {value:#x} at {cycle}, expected {expected.levels[cycle]:#x}"
+            )
+            break
+    return failures
+
+
+async def run_scenario(dut, name, builder):
+    """Play a stimulus, model it, and return both results after checking."""
+    build_dir = Path(os.environ["CK_BUILD_DIR"])
+    stim_path = build_dir / "stim.hex"
+    stim_path.write_text("\n".join(builder.words()) + "\n")
+    log(f"{name}: playing {len(builder)} cycles")
+    dut.num_cycles.value = len(builder)
+    dut.start.value = 1
+    await RisingEdge(dut.done)
+    dut.start.value = 0
+    await FallingEdge(dut.done)
+
+    actual = RtlResult(parse_output(build_dir / "out.txt"))
+    expected = fm.Model(version_of_pair).run(builder.inputs)
+    failures = compare(name, expected, actual)
+    for failure in failures[:12]:
+        log(f"{name}: FAIL {failure}")
+    assert not failures, f"{name}: {len(failures)} mismatches"
+    log(
+        f"{name}: {len(actual.windows)} windows, {len(actual.pkt_done)} packet ends, "
+        f"{sum(len(v) for v in actual.strobes.values())} strobes match the model"
+    )
+    return expected, actual
+
+
+async def start_clock(dut):
+    dut.start.value = 0
+    dut.num_cycles.value = 0
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await RisingEdge(dut.clk)
+
+
+def window_keys(result):
+    """Tags and contents of windows, independent of their timing."""
+    return [(window["tag"], window["data"]) for window in result.windows]
+
+
+def single_packet(length, start, cp_long, num_data, valid, stop_after_packet=False):
+    builder = new_builder(length)
+    builder.context(0, cp_long, num_data)
+    if stop_after_packet:
+        end = packet_end(start, cp_long, num_data)
+        pairs_needed = (end - 1) // 2 + 1
+        kept = []
+        count = 0
+        for bit in valid:
+            if count >= pairs_needed:
+                kept.append(0)
+                continue
+            kept.append(bit)
+            count += bit
+        valid = kept
+    builder.stream(4, valid)
+    builder.packet(start)
+    return builder
+
+
+def check_packet_windows(name, actual, start, cp_long, num_data, pkt=0, slips=None):
+    """Check the window grid from first principles: start + k P plus slips."""
+    slips = slips or {}
+    windows = [w for w in actual.windows if w["tag"][0] == pkt]
+    assert len(windows) == num_data + 2, f"{name}: {len(windows)} windows for packet {pkt}"
+    offset = 0
+    for k, window in enumerate(windows):
+        offset += slips.get(k, 0)
+        first = decode_sample(window["data"][0][0])[0]
+        want = (start + k * fm.period(cp_long) + offset) % fm.SIDX_MOD
+        assert first == want, f"{name}: window {k} starts at {first}, expected {want}"
+        kind = min(k, 2)
+        assert window["tag"][1] == kind, f"{name}: window {k} kind {window['tag'][1]}"
+        assert window["tag"][3] == int(k == num_data + 1), f"{name}: window {k} last flag"
+        assert window["tag"][4] == int(k in slips), f"{name}: window {k} slip flag"
+
+
+@cocotb.test()
+async def test_even_start_cp64(dut):
+    """Even LS1 start, CP 64, continuous input."""
+    await start_clock(dut)
+    start, cp_long, num_data = 1800, 0, 4
+    builder = single_packet(6000, start, cp_long, num_data, continuous(6000))
+    _, actual = await run_scenario(dut, "even start CP 64", builder)
+    check_packet_windows("even start CP 64", actual, start, cp_long, num_data)
+
+
+@cocotb.test()
+async def test_odd_start_cp128(dut):
+    """Odd LS1 start, CP 128, continuous input."""
+    await start_clock(dut)
+    start, cp_long, num_data = 2001, 1, 3
+    builder = single_packet(6000, start, cp_long, num_data, continuous(6000))
+    _, actual = await run_scenario(dut, "odd start CP 128", builder)
+    check_packet_windows("odd start CP 128", actual, start, cp_long, num_data)
+
+
+@cocotb.test()
+async def test_input_gaps(dut):
+    """Random input valid gives the same windows as a continuous input."""
+    await start_clock(dut)
+    for start, cp_long, num_data in ((1800, 0, 4), (2001, 1, 3)):
+        name = f"start {start} CP {64 << cp_long}"
+        steady = single_packet(6000, start, cp_long, num_data, continuous(6000))
+        _, steady_result = await run_scenario(dut, f"{name} continuous", steady)
+        gappy = single_packet(10000, start, cp_long, num_data, random_valid(10000, SEED + start))
+        _, gappy_result = await run_scenario(dut, f"{name} random valid", gappy)
+        assert window_keys(steady_result) == window_keys(gappy_result), (
+            f"{name}: windows differ between continuous and gapped input"
+        )
+        log(f"{name}: {len(gappy_result.windows)} windows identical with input gaps")
+
+
+@cocotb.test()
+async def test_valid_low_after_packet(dut):
+    """A packet followed by input valid held low still delivers every window."""
+    await start_clock(dut)
+    for start, cp_long, num_data in ((1800, 0, 1), (1801, 1, 3), (1800, 0, 6)):
+        name = f"valid low after packet, CP {64 << cp_long}, {num_data} data"
+        builder = single_packet(
+            7000, start, cp_long, num_data, continuous(7000), stop_after_packet=True
+        )
+        _, actual = await run_scenario(dut, name, builder)
+        check_packet_windows(name, actual, start, cp_long, num_data)
+        assert actual.pkt_done, f"{name}: no pkt_done"
+
+
+@cocotb.test()
+async def test_slips(dut):
+    """Slips both ways mid-packet, a slip in an issue cycle, and a stale slip."""
+    await start_clock(dut)
+    start, cp_long, num_data = 1800, 0, 6
+    base = single_packet(6500, start, cp_long, num_data, continuous(6500))
+    plan = fm.Model(version_of_pair).run(base.inputs)
+    issue = plan.issue_cycles
+    assert len(issue) == num_data + 2
+
+    builder = single_packet(6500, start, cp_long, num_data, continuous(6500))
+    # Late slip in the middle of data 1, applies to data 2
+    builder.slip(issue[3] + 100, 0, True)
+    # Early slip in the issue cycle of data 3, applies to data 4
+    builder.slip(issue[5], 0, False)
+    # Late slip one cycle before the issue of data 5 moves data 5 itself
+    builder.slip(issue[7] - 30, 0, True)
+    # Stale slip after the last window was issued
+    builder.slip(issue[7] + 400, 0, True)
+    # Slip for a packet bit that never had a decision
+    builder.slip(issue[2] + 10, 1, True)
+    expected, actual = await run_scenario(dut, "slips", builder)
+    check_packet_windows(
+        "slips", actual, start, cp_long, num_data, slips={4: 1, 6: -1, 7: 1}
+    )
+    assert len(actual.slip_ack) == 3, f"slips: {len(actual.slip_ack)} acknowledged, expected 3"
+    log("slips: stale and unknown-packet requests discarded")
+
+    # A request in the issue cycle of the last window is discarded
+    builder = single_packet(6500, start, cp_long, num_data, continuous(6500))
+    builder.slip(issue[3] + 100, 0, False)
+    builder.slip(issue[7], 0, True)
+    expected, actual = await run_scenario(dut, "slip at the last issue", builder)
+    check_packet_windows("slip at the last issue", actual, start, cp_long, num_data, slips={4: -1})
+    assert len(actual.slip_ack) == 1, "slip at the last issue: request was accepted"
+
+    # A request in the cycle before an issue delays that issue by one cycle
+    builder = single_packet(6500, start, cp_long, num_data, continuous(6500))
+    builder.slip(issue[5] - 1, 0, False)
+    expected, actual = await run_scenario(dut, "slip before an issue", builder)
+    check_packet_windows("slip before an issue", actual, start, cp_long, num_data, slips={5: -1})
+    assert actual.windows[5]["first"] == issue[5] + fm.ISSUE_TO_FIRST + 1, (
+        "slip before an issue: issue not held for a cycle"
+    )
+
+
+@cocotb.test()
+async def test_sync_failure(dut):
+    """A failed decision discards the packet and the next one is received."""
+    await start_clock(dut)
+    builder = new_builder(9000)
+    builder.context(0, 0, 2)
+    builder.stream(4, continuous(9000))
+    builder.packet(1800, ok=False)
+    second = 1800 + 2600
+    builder.packet(second)
+    expected, actual = await run_scenario(dut, "sync failure", builder)
+    assert actual.strobes["stat_sync_fail"], "sync failure: no strobe"
+    check_packet_windows("sync failure", actual, second, 0, 2, pkt=0)
+    assert len(actual.windows) == 4, "sync failure: windows of the failed packet were issued"
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Back-to-back packets with different CP and symbol counts use their own
+    contexts, with a slip in the first packet's last symbols."""
+    await start_clock(dut)
+    length = 7000
+    first, first_cp, first_n = 1800, 0, 5
+    end = packet_end(first, first_cp, first_n)
+    second, second_cp, second_n = end + SHORT_SECTION, 1, 2
+
+    def build():
+        builder = new_builder(length)
+        builder.context(0, first_cp, first_n)
+        builder.stream(4, continuous(length))
+        events = builder.packet(first)
+        builder.context(events["freeze"] + 1, second_cp, second_n, ant_mask=0x5)
+        builder.packet(second)
+        return builder
+
+    plan = fm.Model(version_of_pair).run(build().inputs)
+    builder = build()
+    # Late slip for the first packet while the second one is in acquisition
+    builder.slip(plan.issue_cycles[5] + 50, 0, True)
+    expected, actual = await run_scenario(dut, "back to back", builder)
+    check_packet_windows("back to back", actual, first, first_cp, first_n, pkt=0, slips={6: 1})
+    check_packet_windows("back to back", actual, second, second_cp, second_n, pkt=1)
+    rearm = actual.strobes["rearm"][0]
+    freeze_second = builder.packets[1][1]["freeze"]
+    assert rearm < freeze_second, "back to back: second trigger before the re-arm"
+    log("back to back: each packet used its own CP and symbol count")
+
+
+@cocotb.test()
+async def test_reset_mid_packet(dut):
+    """Reset in the middle of a packet, then traffic from the first cycle."""
+    await start_clock(dut)
+    length = 11000
+    start, cp_long, num_data = 1800, 0, 4
+    base = single_packet(length, start, cp_long, num_data, continuous(length))
+    plan = fm.Model(version_of_pair).run(base.inputs)
+    reset_at = plan.issue_cycles[3] + 120
+
+    builder = new_builder(length)
+    builder.context(0, cp_long, num_data)
+    builder.stream(4, continuous(reset_at - 4))
+    builder.packet(start)
+    builder.fill(reset_at, reset_at + 3, rst_n=0)
+    resume = reset_at + 3
+    # Clear the stimulus of the first stream after the reset
+    builder.fill(resume, length, smp_valid=0, rot_valid=0)
+    builder.stream(resume, continuous(length - resume), rot_delay=0)
+    builder.slip(resume, 0, True)
+    second = 1801
+    builder.packet(second)
+    expected, actual = await run_scenario(dut, "reset mid packet", builder)
+    after = [w for w in actual.windows if w["first"] > reset_at]
+    before = [w for w in actual.windows if w["first"] < reset_at]
+    assert len(before) == 4, f"reset mid packet: {len(before)} windows before reset"
+    assert len(after) == num_data + 2, f"reset mid packet: {len(after)} windows after reset"
+    assert not actual.slip_ack, "reset mid packet: slip in the first cycle was accepted"
+
+
+@cocotb.test()
+async def test_enable_clear(dut):
+    """Enable cleared in run, acquisition and search, with release strobes."""
+    await start_clock(dut)
+    length = 10000
+    builder = new_builder(length)
+    builder.context(0, 0, 4)
+    builder.stream(4, continuous(length))
+    start = 1800
+    events = builder.packet(start)
+    base = fm.Model(version_of_pair).run(builder.inputs)
+    clear_run = base.issue_cycles[2] + 40
+    builder.fill(clear_run, clear_run + 5, enable=0)
+
+    # Acquisition: freeze, then enable cleared before the fall
+    second = start + 4000
+    builder.packet(second, fall=False, decide=False)
+    clear_acq = builder.sample_cycle(second - 300)
+    builder.fill(clear_acq, clear_acq + 3, enable=0)
+
+    # Acquisition: enable cleared with a false trigger in the same cycle
+    third = second + 2000
+    builder.packet(third, fall=False, decide=False)
+    clear_false = builder.sample_cycle(third - 300)
+    builder.set(clear_false, false_trig=1)
+    builder.fill(clear_false, clear_false + 3, enable=0)
+
+    # Search: enable cleared with and without a trigger in that cycle
+    clear_search = builder.sample_cycle(third + 1000)
+    builder.fill(clear_search, clear_search + 3, enable=0)
+    clear_freeze = builder.sample_cycle(third + 2000)
+    builder.set(clear_freeze, agc_freeze=1)
+    builder.fill(clear_freeze, clear_freeze + 3, enable=0)
+
+    # A packet after all that is received normally
+    last = third + 4000
+    builder.packet(last)
+    expected, actual = await run_scenario(dut, "enable clear", builder)
+
+    release = actual.strobes["agc_release"]
+    abort = actual.strobes["seq_abort"]
+    assert clear_run + 1 in release and clear_run + 1 in abort, "enable clear: run"
+    assert clear_acq + 1 in release, "enable clear: acquisition"
+    assert clear_false + 1 not in release, "enable clear: released twice with a false trigger"
+    assert clear_search + 1 in abort and clear_search + 1 not in release, "enable clear: search"
+    assert clear_freeze + 1 in release, "enable clear: trigger in the same cycle"
+    cut = [w for w in actual.windows if w["tag"][0] == 0 and w["first"] < clear_run + 300]
+    assert len(cut) == 3, f"enable clear: {len(cut)} windows of the aborted packet"
+    last_decision = builder.packets[-1][1]["decision"]
+    assert actual.pkt_done and actual.pkt_done[-1][0] > last_decision, (
+        "enable clear: last packet not delivered"
+    )
+    log("enable clear: release and abort strobes as specified")
+
+    # Abort in the cycle in which a window would be issued
+    builder = single_packet(6000, start, 0, 4, continuous(6000))
+    plan = fm.Model(version_of_pair).run(builder.inputs)
+    builder.fill(plan.issue_cycles[3] - 1, plan.issue_cycles[3] + 2, enable=0)
+    expected, actual = await run_scenario(dut, "abort at an issue", builder)
+    assert len(actual.windows) == 3, f"abort at an issue: {len(actual.windows)} windows"
+
+
+@cocotb.test()
+async def test_false_trigger_and_release(dut):
+    """False trigger then a real packet, and the release when its last sample
+    has entered, with a slip counted in the packet end."""
+    await start_clock(dut)
+    length = 9000
+    start, cp_long, num_data = 2600, 1, 3
+
+    def build():
+        builder = new_builder(length)
+        builder.context(0, cp_long, num_data)
+        builder.stream(4, continuous(length))
+        trigger = builder.sample_cycle(500)
+        builder.set(trigger, agc_freeze=1)
+        builder.set(trigger + 200, false_trig=1)
+        builder.packet(start)
+        return builder
+
+    plan = fm.Model(version_of_pair).run(build().inputs)
+    builder = build()
+    builder.slip(plan.issue_cycles[2] + 20, 0, True)
+    expected, actual = await run_scenario(dut, "false trigger and release", builder)
+    assert len(actual.strobes["stat_false_trig"]) == 1, "false trigger not counted"
+    assert len(actual.strobes["stat_detect"]) == 2, "detections not counted"
+
+    # Re-arm two cycles after the sample cycle carrying sample R - 1
+    end = packet_end(start, cp_long, num_data, slips=1)
+    want = builder.sample_cycle(end - 1) + 2
+    assert actual.strobes["rearm"] == [want], f"rearm at {actual.strobes['rearm']}, expected {want}"
+    assert want in actual.strobes["agc_release"], "no release at the packet end"
+    assert actual.strobes["stat_packet"] == [want], "packet not counted at its end"
+    check_packet_windows("false trigger", actual, start, cp_long, num_data, slips={3: 1})
+
+
+@cocotb.test()
+async def test_short_packet(dut):
+    """Packets that end before their decision: the re-arm catches up."""
+    await start_clock(dut)
+    for start, cp_long, num_data in ((1800, 0, 0), (1801, 1, 0)):
+        name = f"short packet, CP {64 << cp_long}, {num_data} data"
+        builder = single_packet(5000, start, cp_long, num_data, continuous(5000))
+        _, actual = await run_scenario(dut, name, builder)
+        check_packet_windows(name, actual, start, cp_long, num_data)
+        decision = builder.packets[0][1]["decision"]
+        rearm = actual.strobes["rearm"]
+        assert len(rearm) == 1 and decision < rearm[0] <= decision + num_data + 3, (
+            f"{name}: rearm at {rearm}, decision at {decision}"
+        )
+
+
+@cocotb.test()
+async def test_random_packets(dut):
+    """Seeded random packets, input gaps and slips, checked against the model."""
+    await start_clock(dut)
+    rng = random.Random(SEED)
+    plans = []
+    start = 1800 + rng.randrange(2)
+    for _ in range(6):
+        cp_long = rng.randrange(2)
+        num_data = rng.randrange(9)
+        plans.append((start, cp_long, num_data))
+        end = max(packet_end(start, cp_long, num_data), start + DEC_LAG)
+        start = end + SHORT_SECTION + rng.randrange(400)
+    samples = plans[-1][0] + packet_end(0, 1, 9) + 2 * DRAIN
+    length = int(samples / 2 / 0.8) + 4000
+    builder = new_builder(length)
+    builder.stream(4, random_valid(length, SEED + 1, density=0.8))
+    for number, (start, cp_long, num_data) in enumerate(plans):
+        if number == 0:
+            builder.context(0, cp_long, num_data, ant_mask=rng.randrange(1, 16))
+        events = builder.packet(start)
+        if number + 1 < len(plans):
+            _, next_cp, next_n = plans[number + 1]
+            builder.context(events["freeze"] + 1, next_cp, next_n, ant_mask=rng.randrange(1, 16))
+        end_cycle = builder.sample_cycle(packet_end(start, cp_long, num_data) - 1)
+        for _ in range(rng.randrange(4)):
+            cycle = rng.randrange(events["decision"], end_cycle + 2000)
+            builder.slip(cycle, rng.choice((0, 1, number % 2)), rng.randrange(2))
+    expected, actual = await run_scenario(dut, "random packets", builder)
+    total = sum(num_data + 2 for _, _, num_data in plans)
+    assert len(actual.windows) == total, f"random packets: {len(actual.windows)} windows of {total}"
+    bits = [window["tag"][0] for window in actual.windows if window["tag"][1] == fm.KIND_LS1]
+    assert bits == [number % 2 for number in range(len(plans))], f"random packets: packet bits {bits}"
+    log(f"random packets: {len(plans)} packets, {len(actual.slip_ack)} slips accepted")

@@ -1,0 +1,243 @@
+// Receive packet sequencer
+
+module ck_rx_ctrl
+  import ck_pkg::*;
+#(
+    parameter type slip_req_t = ck_slip_req_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic    enable,
+    input ck_ctx_t ctx_next,
+
+    input logic              smp_valid,
+    input logic [PIDX_W-1:0] smp_pidx,
+
+    input logic agc_freeze,
+    input logic false_trig,
+    input logic fall_valid,
+
+    input logic              dec_valid,
+    input logic              dec_ok,
+    input logic [SIDX_W-1:0] dec_start_sidx,
+
+    input logic      slip_ack,
+    input slip_req_t slip_ack_req,
+
+    output ck_ctx_slots_t ctx_slots,
+    output logic          cur_pkt,
+
+    output logic arm,
+    output logic rearm,
+    output logic seq_abort,
+    output logic agc_release,
+
+    output logic [MAX_ANT-1:0] ant_mask,
+
+    output logic [2:0] stat_state,
+    output logic       stat_detect,
+    output logic       stat_false_trig,
+    output logic       stat_sync_fail,
+    output logic       stat_packet
+);
+
+  localparam int unsigned LEFT_W = SYM_CNT_W + 1;
+  localparam logic [SIDX_W-1:0] ONE_SAMPLE = SIDX_W'(1'b1);
+
+  typedef enum logic [2:0] {
+    SEQ_IDLE   = 3'd0,
+    SEQ_SEARCH = 3'd1,
+    SEQ_ACQ    = 3'd2,
+    SEQ_FINE   = 3'd3,
+    SEQ_RUN    = 3'd4
+  } seq_state_e;
+
+  seq_state_e              state_q;
+  seq_state_e              state_d;
+  logic                    fill_pkt_q;
+  logic       [SIDX_W-1:0] in_next_q;
+  logic       [SIDX_W-1:0] bound_q;
+  logic       [LEFT_W-1:0] left_q;
+  logic       [SIDX_W-1:0] bound_lead;
+  logic                    bound_passed;
+  logic                    freeze_seen;
+  logic                    false_seen;
+  logic                    dec_pass;
+  logic                    dec_fail;
+  logic                    run_step;
+  logic                    run_end;
+  logic                    slip_seen;
+  logic                    disable_seen;
+  logic                    disable_release;
+  logic       [SIDX_W-1:0] cur_period;
+  logic       [SIDX_W-1:0] slip_delta;
+
+  // Classify this cycle's events
+  assign bound_lead = in_next_q - bound_q;
+  assign bound_passed = !bound_lead[SIDX_W-1];
+  assign freeze_seen = enable && state_q == SEQ_SEARCH && agc_freeze;
+  assign false_seen = enable && state_q == SEQ_ACQ && false_trig;
+  assign dec_pass = enable && state_q == SEQ_FINE && dec_valid && dec_ok;
+  assign dec_fail = enable && state_q == SEQ_FINE && dec_valid && !dec_ok;
+  assign run_step = enable && state_q == SEQ_RUN && bound_passed;
+  assign run_end = run_step && left_q == '0;
+  assign slip_seen = enable && state_q == SEQ_RUN && slip_ack && slip_ack_req.pkt == cur_pkt;
+  assign disable_seen = !enable && state_q != SEQ_IDLE;
+
+  // Release the gain only where the detector does not
+  assign disable_release = disable_seen
+      && (state_q == SEQ_FINE || state_q == SEQ_RUN
+          || (state_q == SEQ_ACQ && !false_trig)
+          || (state_q == SEQ_SEARCH && agc_freeze));
+
+  // Choose the next state
+  always_comb begin
+    state_d = state_q;
+    if (!enable) begin
+      state_d = SEQ_IDLE;
+    end else begin
+      case (state_q)
+        SEQ_IDLE: state_d = SEQ_SEARCH;
+        SEQ_SEARCH: begin
+          if (agc_freeze) begin
+            state_d = SEQ_ACQ;
+          end
+        end
+        SEQ_ACQ: begin
+          if (false_trig) begin
+            state_d = SEQ_SEARCH;
+          end else if (fall_valid) begin
+            state_d = SEQ_FINE;
+          end
+        end
+        SEQ_FINE: begin
+          if (dec_valid) begin
+            state_d = dec_ok ? SEQ_RUN : SEQ_SEARCH;
+          end
+        end
+        SEQ_RUN: begin
+          if (run_end) begin
+            state_d = SEQ_SEARCH;
+          end
+        end
+        default:  state_d = SEQ_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SEQ_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // Snapshot the context at the trigger
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_slots  <= '0;
+      cur_pkt    <= 1'b0;
+      fill_pkt_q <= 1'b0;
+    end else begin
+      if (freeze_seen) begin
+        ctx_slots[fill_pkt_q] <= ctx_next;
+        cur_pkt               <= fill_pkt_q;
+      end
+      if (dec_pass) begin
+        fill_pkt_q <= !cur_pkt;
+      end
+    end
+  end
+
+  // Track the input position
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_next_q <= '0;
+    end else if (smp_valid) begin
+      in_next_q <= {smp_pidx + PIDX_W'(1'b1), 1'b0};
+    end
+  end
+
+  // Step the packet end bound one period at a time
+  assign cur_period = SIDX_W'(symbol_period(ctx_slots[cur_pkt].cp_long));
+  assign slip_delta = !slip_seen ? '0 : slip_ack_req.late ? ONE_SAMPLE : -ONE_SAMPLE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_q <= '0;
+      left_q  <= '0;
+    end else if (dec_pass) begin
+      bound_q <= dec_start_sidx + cur_period;
+      left_q  <= LEFT_W'(ctx_slots[cur_pkt].num_data) + LEFT_W'(1'b1);
+    end else if (run_step && !run_end) begin
+      bound_q <= bound_q + cur_period + slip_delta;
+      left_q  <= left_q - LEFT_W'(1'b1);
+    end else if (slip_seen) begin
+      bound_q <= bound_q + slip_delta;
+    end
+  end
+
+  // Register the strobes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rearm           <= 1'b0;
+      seq_abort       <= 1'b0;
+      agc_release     <= 1'b0;
+      stat_detect     <= 1'b0;
+      stat_false_trig <= 1'b0;
+      stat_sync_fail  <= 1'b0;
+      stat_packet     <= 1'b0;
+    end else begin
+      rearm           <= dec_fail || run_end;
+      seq_abort       <= disable_seen;
+      agc_release     <= dec_fail || run_end || disable_release;
+      stat_detect     <= freeze_seen;
+      stat_false_trig <= false_seen;
+      stat_sync_fail  <= dec_fail;
+      stat_packet     <= run_end;
+    end
+  end
+
+  // Drive the levels
+  assign arm = state_q != SEQ_IDLE;
+  assign stat_state = state_q;
+
+  always_comb begin
+    if (state_q == SEQ_ACQ || state_q == SEQ_FINE || state_q == SEQ_RUN) begin
+      ant_mask = ctx_slots[cur_pkt].ant_mask;
+    end else begin
+      ant_mask = ctx_next.ant_mask;
+    end
+  end
+
+  // Assertions
+  assert property (@(posedge clk) disable iff (!rst_n) state_q inside {SEQ_IDLE, SEQ_SEARCH,
+                                                                        SEQ_ACQ, SEQ_FINE, SEQ_RUN})
+  else $error("ck_rx_ctrl: illegal state %0d", state_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) enable && agc_freeze |-> state_q == SEQ_SEARCH)
+  else $error("ck_rx_ctrl: trigger outside search");
+
+  assert property (@(posedge clk) disable iff (!rst_n) enable && fall_valid |-> state_q == SEQ_ACQ)
+  else $error("ck_rx_ctrl: plateau fall outside acquisition");
+
+  assert property (@(posedge clk) disable iff (!rst_n) enable && dec_valid |-> state_q == SEQ_FINE)
+  else $error("ck_rx_ctrl: decision outside fine search");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rearm |-> agc_release)
+  else $error("ck_rx_ctrl: re-arm without release");
+
+  assert property (@(posedge clk) disable iff (!rst_n) freeze_seen |=> state_q == SEQ_ACQ && cur_pkt
+                                                                        == $past(
+      fill_pkt_q
+  ))
+  else $error("ck_rx_ctrl: trigger did not start acquisition");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {arm, rearm, seq_abort, agc_release, cur_pkt, stat_state}
+  ))
+  else $error("ck_rx_ctrl: unknown control output");
+
+endmodule
