@@ -1,0 +1,498 @@
+"""Pilot tracker tests.
+
+A Python plant plays the derotator, the framer and the channel: it makes the
+pilots of every data symbol from a true phase and timing drift, applies the
+tracker's NCO corrections and window slips some symbols later and numbers
+the versions in the tags. Every tracker output is checked against the
+bit-exact model, and the filtered phase and slope against the true ones.
+"""
+
+import cmath
+import math
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import track_model as tm
+
+NUM_ANT = int(os.environ.get("CK_TRACK_NUM_ANT", "4"))
+SEED = 20261220
+KIND_DATA = 2
+USED_HALF = 200
+CORR_DELAY = 4
+SLIP_DELAY = 2
+SYMBOL_GAP = 90
+RESULT_LATENCY = 53
+CORR_AFTER_TRK = 4
+BACK_TO_BACK_GAP = 18
+DEFAULT_GAINS = (1, 3, 1, 4)
+
+
+def log(message):
+    print(f"pilot_track: {message}", flush=True)
+
+
+def wrap_turns(value):
+    return (value + 0.5) % 1.0 - 0.5
+
+
+def tag_bits(pkt, index, last, slip, nco_ver):
+    return (pkt << 18) | (KIND_DATA << 16) | (index << 6) | (last << 5) | (slip << 4) | nco_ver
+
+
+def track_bits(gains, nco_en, slip_en):
+    gp, gf, gs, gr = gains
+    return (gp << 14) | (gf << 10) | (gs << 6) | (gr << 2) | (nco_en << 1) | slip_en
+
+
+def pack16(re, im):
+    return (re & 0xFFFF) | ((im & 0xFFFF) << 16)
+
+
+class Monitor:
+    """Collects the tracker's strobes with their cycle numbers."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.trk = []
+        self.corr = []
+        self.slip = []
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+            dut = self.dut
+            if int(dut.trk_valid.value):
+                slope = int(dut.trk_slope.value)
+                slope = slope - 65536 if slope >= 32768 else slope
+                self.trk.append((self.cycle, int(dut.trk_tag_flat.value), int(dut.trk_phase.value), slope))
+            if int(dut.corr_valid.value):
+                delta = int(dut.corr_delta.value)
+                delta = delta - (1 << 32) if delta >> 31 else delta
+                self.corr.append((self.cycle, int(dut.corr_pkt.value), delta))
+            if int(dut.slip_valid.value):
+                self.slip.append((self.cycle, int(dut.slip_pkt.value), int(dut.slip_late.value)))
+
+
+class Plant:
+    """True channel of one packet and the corrections the receiver applied."""
+
+    def __init__(self, rng, phase0, freq, chest_delta, chest_start, timing0, drift, cp_long):
+        self.rng = rng
+        self.phase0 = phase0
+        self.freq = freq
+        self.period = 640 if cp_long else 576
+        self.corrections = [(chest_delta, chest_start)]
+        self.timing0 = timing0
+        self.drift = drift
+        self.slips = []
+
+    def nco_version(self, m):
+        return sum(1 for _, start in self.corrections if start <= m) % 16
+
+    def slip_flag(self, m):
+        return int(any(start == m for _, start in self.slips))
+
+    def phase(self, m):
+        value = self.phase0 + self.freq * (m + 1.5)
+        for delta, start in self.corrections:
+            if start <= m:
+                value -= delta / 2**32 * ((m - start) * self.period + 255.5)
+        return value
+
+    def timing(self, m):
+        value = self.timing0 + self.drift * m
+        for late, start in self.slips:
+            if start <= m:
+                value += 1 if late else -1
+        return value
+
+
+async def drive_idle(dut):
+    dut.pil_valid.value = 0
+    dut.pilh_valid.value = 0
+    dut.chest_corr_valid.value = 0
+
+
+async def setup(dut, rng, ant_mask=0xF, cp_long=0, gains=DEFAULT_GAINS, nco_en=0, slip_en=0):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    monitor = Monitor(dut)
+    cocotb.start_soon(monitor.run())
+    candidates = [k for k in range(-USED_HALF, USED_HALF + 1) if k != 0]
+    pilots = sorted(rng.sample(candidates, 16))
+    qpsk = [rng.randrange(4) for _ in range(16)]
+    bins = [k % 512 for k in pilots]
+    dut.rst_n.value = 0
+    dut.ant_mask.value = ant_mask
+    dut.cp_long.value = cp_long
+    dut.track_par.value = track_bits(gains, nco_en, slip_en)
+    dut.table_bins.value = sum(b << (9 * j) for j, b in enumerate(bins))
+    dut.table_qpsk.value = sum(q << (2 * j) for j, q in enumerate(qpsk))
+    dut.pil_index.value = 0
+    dut.pil_data_flat.value = 0
+    dut.pil_tag_flat.value = 0
+    dut.pilh_index.value = 0
+    dut.pilh_data_flat.value = 0
+    dut.chest_corr_pkt.value = 0
+    dut.chest_corr_delta.value = 0
+    await drive_idle(dut)
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    for cycle in range(200):
+        await FallingEdge(dut.clk)
+        if int(dut.norm_ready.value):
+            log(f"normalizer ready {cycle} cycles after reset")
+            break
+    else:
+        raise AssertionError("norm_ready did not rise within 200 cycles")
+
+    # Channel estimates of the pilots
+    estimates = [
+        [(rng.randint(-2500, 2500), rng.randint(-2500, 2500)) for _ in range(NUM_ANT)] for _ in range(16)
+    ]
+    for j in range(16):
+        dut.pilh_valid.value = 1
+        dut.pilh_index.value = j
+        dut.pilh_data_flat.value = sum(pack16(*estimates[j][a]) << (32 * a) for a in range(NUM_ANT))
+        await FallingEdge(dut.clk)
+    dut.pilh_valid.value = 0
+    return monitor, bins, qpsk, estimates
+
+
+def pilot_bins_of(plant, m, pilots_signed, qpsk, estimates, noise, rng):
+    """Received pilot bins per pilot and antenna."""
+    phase = plant.phase(m)
+    slope = plant.timing(m) / 512
+    values = []
+    for j, k in enumerate(pilots_signed):
+        turn = cmath.exp(2j * math.pi * (phase + slope * k))
+        point = complex(-1 if qpsk[j] & 1 else 1, -1 if qpsk[j] & 2 else 1) / math.sqrt(2)
+        row = []
+        for a in range(NUM_ANT):
+            h = complex(*estimates[j][a])
+            y = h * point * turn + complex(rng.gauss(0, noise), rng.gauss(0, noise))
+            row.append((int(round(y.real)), int(round(y.imag))))
+        values.append(row)
+    return values
+
+
+async def run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings, num_symbols, pkt=0, noise=20.0,
+                     max_gap=0, symbol_gap=SYMBOL_GAP, latency_limit=RESULT_LATENCY):
+    """Drive one packet, compare every output with the model and return the
+    per-symbol records. Results are matched to symbols in order, so the next
+    symbol's pilots may arrive before the previous result."""
+    gains, nco_en, slip_en, cp_long, ant_mask, chest_delta = settings
+    pilots_signed = [tm.signed_bin(b) for b in bins]
+    model = tm.Tracker(bins)
+    model_settings = (*gains, nco_en, slip_en, cp_long)
+    failures = []
+    records = []
+    waiting = []
+    trk_base = len(monitor.trk)
+
+    # Check one symbol once its result and correction window have passed
+    def check(m, tag, values, last_pilot_cycle):
+        theta = [tm.pilot_angle(values[j], estimates[j], qpsk[j], ant_mask) for j in range(16)]
+        want = model.step(theta, tag, model_settings, chest_delta)
+        cycle, tag_out, phase, slope = monitor.trk[trk_base + m]
+        corr = [c for c in monitor.corr if c[0] == cycle + CORR_AFTER_TRK]
+        slip = [c for c in monitor.slip if c[0] == cycle]
+        where = f"symbol {m}"
+        want_tag = tag_bits(pkt, m, tag["last"], tag["slip"], tag["nco_ver"])
+        if (tag_out, phase, slope) != (want_tag, want["phase"], want["slope"]):
+            failures.append(
+                f"{where}: tag {tag_out:x} phase {phase} slope {slope}, "
+                f"want {want_tag:x} {want['phase']} {want['slope']}"
+            )
+        latency = cycle - (last_pilot_cycle + 1)
+        if m == num_symbols - 1:
+            log(f"result {latency} cycles after the last pilot")
+        if latency_limit is not None and latency > latency_limit:
+            failures.append(f"{where}: result {latency} cycles after the last pilot, limit {latency_limit}")
+        got_corr = corr[0][2] if corr else None
+        if len(corr) > 1 or got_corr != want["correction"]:
+            failures.append(f"{where}: correction {corr}, want {want['correction']}")
+        got_slip = slip[0][2] if slip else None
+        if len(slip) > 1 or got_slip != want["slip_late"]:
+            failures.append(f"{where}: slip {slip}, want {want['slip_late']}")
+
+        # The plant applies what the tracker asked for
+        if got_corr is not None:
+            if tag["nco_ver"] != len(plant.corrections) % 16:
+                failures.append(f"{where}: correction from a symbol without the previous one")
+            plant.corrections.append((got_corr, m + CORR_DELAY))
+        if got_slip is not None:
+            if any(start > m for _, start in plant.slips):
+                failures.append(f"{where}: slip requested while one is in flight")
+            plant.slips.append((got_slip, m + SLIP_DELAY))
+        records.append(
+            {
+                "m": m,
+                "phase_error": wrap_turns(phase / 65536 - plant.phase(m)),
+                "slope_error": slope / 2**24 - plant.timing(m) / 512,
+                "timing": plant.timing(m),
+                "freq_residual": plant.phase(m + 1) - plant.phase(m) if m + 1 < num_symbols else 0.0,
+                "correction": got_corr,
+                "slip": got_slip,
+            }
+        )
+
+    # Check every waiting symbol whose outputs are complete
+    def settle():
+        while waiting:
+            m = waiting[0][0]
+            if len(monitor.trk) <= trk_base + m:
+                return
+            if monitor.cycle < monitor.trk[trk_base + m][0] + CORR_AFTER_TRK:
+                return
+            check(*waiting.pop(0))
+
+    # Wait until the symbols that can affect symbol m are checked
+    async def catch_up(m, limit):
+        for _ in range(limit):
+            settle()
+            if not waiting or waiting[0][0] > m:
+                return True
+            await FallingEdge(dut.clk)
+        return False
+
+    # The channel estimator's correction arrives before the data
+    dut.chest_corr_valid.value = 1
+    dut.chest_corr_pkt.value = pkt
+    dut.chest_corr_delta.value = chest_delta & 0xFFFFFFFF
+    await FallingEdge(dut.clk)
+    dut.chest_corr_valid.value = 0
+
+    for m in range(num_symbols):
+        if not await catch_up(m - min(CORR_DELAY, SLIP_DELAY), 400):
+            failures.append(f"symbol {m - min(CORR_DELAY, SLIP_DELAY)}: no tracker result")
+            break
+        tag = {
+            "pkt": pkt,
+            "index": m,
+            "last": int(m == num_symbols - 1),
+            "slip": plant.slip_flag(m),
+            "nco_ver": plant.nco_version(m),
+        }
+        values = pilot_bins_of(plant, m, pilots_signed, qpsk, estimates, noise, rng)
+        order = list(range(16))
+        rng.shuffle(order)
+        last_pilot_cycle = monitor.cycle
+        for j in order:
+            dut.pil_valid.value = 1
+            dut.pil_index.value = j
+            dut.pil_tag_flat.value = tag_bits(pkt, m, tag["last"], tag["slip"], tag["nco_ver"])
+            dut.pil_data_flat.value = sum(pack16(*values[j][a]) << (32 * a) for a in range(NUM_ANT))
+            last_pilot_cycle = monitor.cycle
+            await FallingEdge(dut.clk)
+            gap = rng.randint(0, max_gap) if max_gap else 0
+            dut.pil_valid.value = 0
+            for _ in range(gap):
+                await FallingEdge(dut.clk)
+        dut.pil_valid.value = 0
+        waiting.append((m, tag, values, last_pilot_cycle))
+        for _ in range(symbol_gap):
+            await FallingEdge(dut.clk)
+            settle()
+    if not await catch_up(num_symbols - 1, 400):
+        failures.append("the last symbols have no tracker result")
+    extra = len(monitor.trk) - trk_base - num_symbols
+    if extra:
+        failures.append(f"{extra} tracker results beyond the packet's symbols")
+    return records, failures
+
+
+def report(records, name):
+    for r in records:
+        note = ""
+        if r["correction"] is not None:
+            note += f" correction {r['correction']}"
+        if r["slip"] is not None:
+            note += f" slip late={r['slip']}"
+        log(
+            f"{name} symbol {r['m']:2d}: phase error {r['phase_error']:+.5f} turn, "
+            f"slope error {r['slope_error'] * 512:+.4f} sample, timing {r['timing']:+.3f}{note}"
+        )
+
+
+def finish(failures):
+    for line in failures[:20]:
+        log(f"FAIL {line}")
+    assert not failures, f"{len(failures)} failures"
+
+
+@cocotb.test()
+async def constant_phase(dut):
+    """A constant phase rotation is removed."""
+    rng = random.Random(SEED)
+    log(f"{NUM_ANT} antennas")
+    monitor, bins, qpsk, estimates = await setup(dut, rng)
+    plant = Plant(rng, phase0=0.09, freq=0.0, chest_delta=0, chest_start=2, timing0=0.0, drift=0.0, cp_long=0)
+    settings = (DEFAULT_GAINS, 0, 0, 0, 0xF, 0)
+
+    # Pilots of a long symbol are not tracked
+    for j in range(16):
+        dut.pil_valid.value = 1
+        dut.pil_index.value = j
+        dut.pil_tag_flat.value = (0 << 16) | (0 << 6)
+        dut.pil_data_flat.value = rng.getrandbits(32 * NUM_ANT)
+        await FallingEdge(dut.clk)
+    dut.pil_valid.value = 0
+    for _ in range(SYMBOL_GAP):
+        await FallingEdge(dut.clk)
+    ignored = len(monitor.trk)
+    records, failures = await run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings, 20)
+    if ignored:
+        failures.append(f"{ignored} tracker results for a long symbol")
+    report(records, "constant")
+    for r in records[12:]:
+        if abs(r["phase_error"]) > 0.003:
+            failures.append(f"symbol {r['m']}: phase error {r['phase_error']:.5f} turn")
+    finish(failures)
+
+
+@cocotb.test()
+async def phase_drift(dut):
+    """A linear phase drift is followed without lag, with no NCO feedback,
+    on two antennas of four."""
+    rng = random.Random(SEED + 1)
+    monitor, bins, qpsk, estimates = await setup(dut, rng, ant_mask=0x9)
+    plant = Plant(rng, phase0=-0.1, freq=0.013, chest_delta=0, chest_start=2, timing0=0.2, drift=0.0, cp_long=0)
+    settings = (DEFAULT_GAINS, 0, 0, 0, 0x9, 0)
+    records, failures = await run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings, 32)
+    report(records, "drift")
+    for r in records[20:]:
+        if abs(r["phase_error"]) > 0.003:
+            failures.append(f"symbol {r['m']}: phase error {r['phase_error']:.5f} turn")
+        if abs(r["slope_error"] * 512) > 0.05:
+            failures.append(f"symbol {r['m']}: slope error {r['slope_error'] * 512:.4f} sample")
+    finish(failures)
+
+
+@cocotb.test()
+async def nco_loop(dut):
+    """The channel estimator's correction and the tracker's own corrections
+    reach the symbols four symbols late; corrections come only from symbols
+    that carry the previous one, and the residual frequency is removed. The
+    pilots of each symbol follow the previous symbol's closely, so results
+    are still being formed when the next pilots arrive."""
+    rng = random.Random(SEED + 2)
+    monitor, bins, qpsk, estimates = await setup(dut, rng, cp_long=1, nco_en=1)
+    period = 640
+    chest_delta = int(round(0.011 * 2**32 / period))
+    plant = Plant(
+        rng, phase0=0.05, freq=chest_delta * period / 2**32 + 0.004, chest_delta=chest_delta,
+        chest_start=3, timing0=0.0, drift=0.0, cp_long=1,
+    )
+    settings = (DEFAULT_GAINS, 1, 0, 1, 0xF, chest_delta)
+    records, failures = await run_packet(
+        dut, monitor, rng, plant, bins, qpsk, estimates, settings, 48, pkt=1, symbol_gap=BACK_TO_BACK_GAP,
+        latency_limit=None,
+    )
+    report(records, "nco")
+    corrections = [r for r in records if r["correction"] is not None]
+    log(f"nco: {len(corrections)} corrections")
+    if len(corrections) < 2:
+        failures.append(f"only {len(corrections)} corrections issued")
+    for r in records[:3]:
+        if r["correction"] is not None:
+            failures.append(f"symbol {r['m']}: correction before the estimator's one arrived")
+    if records[3]["correction"] is None:
+        failures.append("no correction from the first symbol that carries the estimator's one")
+    for r in records[30:]:
+        if abs(r["phase_error"]) > 0.004:
+            failures.append(f"symbol {r['m']}: phase error {r['phase_error']:.5f} turn")
+    residual = max(abs(r["freq_residual"]) for r in records[36:-1])
+    log(f"nco: residual frequency {residual:.5f} turn per symbol over the last symbols")
+    if residual > 0.0015:
+        failures.append(f"residual frequency {residual:.5f} turn per symbol")
+    finish(failures)
+
+
+@cocotb.test()
+async def slope_drift_slips(dut):
+    """A linear timing drift makes the tracker slip the window one sample
+    earlier each time the filtered drift passes half a sample."""
+    rng = random.Random(SEED + 3)
+    monitor, bins, qpsk, estimates = await setup(dut, rng, slip_en=1)
+    plant = Plant(rng, phase0=0.3, freq=0.0, chest_delta=0, chest_start=2, timing0=0.1, drift=0.06, cp_long=0)
+    settings = (DEFAULT_GAINS, 0, 1, 0, 0xF, 0)
+    records, failures = await run_packet(
+        dut, monitor, rng, plant, bins, qpsk, estimates, settings, 40, max_gap=12
+    )
+    report(records, "slip")
+    slips = [r for r in records if r["slip"] is not None]
+    log(f"slip: {len(slips)} slips")
+    if len(slips) < 2:
+        failures.append(f"{len(slips)} slips for a drift of 2.4 samples")
+    if any(r["slip"] != 0 for r in slips):
+        failures.append("a slip moved the window the wrong way")
+    for r in records[12:]:
+        if abs(r["timing"]) > 1.0:
+            failures.append(f"symbol {r['m']}: window {r['timing']:.3f} samples off")
+        if abs(r["slope_error"] * 512) > 0.08:
+            failures.append(f"symbol {r['m']}: slope error {r['slope_error'] * 512:.4f} sample")
+    finish(failures)
+
+
+@cocotb.test()
+async def reset_and_new_table(dut):
+    """A reset in the middle of a packet, then a new pilot table: the
+    normalizer is recomputed and the next packet is tracked from its start,
+    with its first pilot in the first cycle after the table is ready."""
+    rng = random.Random(SEED + 4)
+    monitor, bins, qpsk, estimates = await setup(dut, rng, nco_en=1)
+    plant = Plant(rng, phase0=0.02, freq=0.002, chest_delta=0, chest_start=1, timing0=0.0, drift=0.0, cp_long=0)
+    settings = (DEFAULT_GAINS, 1, 0, 0, 0xF, 0)
+    records, failures = await run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings, 3)
+    for j in range(8):
+        dut.pil_valid.value = 1
+        dut.pil_index.value = j
+        dut.pil_tag_flat.value = tag_bits(0, 3, 0, 0, 1)
+        await FallingEdge(dut.clk)
+    dut.pil_valid.value = 0
+    for _ in range(10):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    before = len(monitor.trk)
+    for _ in range(SYMBOL_GAP):
+        await FallingEdge(dut.clk)
+    if len(monitor.trk) != before:
+        failures.append("a tracker result after the reset for the abandoned symbol")
+
+    # Load a new table and wait for the normalizer
+    candidates = [k for k in range(-USED_HALF, USED_HALF + 1) if k != 0]
+    pilots = sorted(rng.sample(candidates, 16))
+    bins = [k % 512 for k in pilots]
+    dut.table_bins.value = sum(b << (9 * j) for j, b in enumerate(bins))
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    if int(dut.norm_ready.value):
+        failures.append("norm_ready stayed high after a table change")
+    for cycle in range(200):
+        await FallingEdge(dut.clk)
+        if int(dut.norm_ready.value):
+            log(f"normalizer ready {cycle + 2} cycles after the table change")
+            break
+    else:
+        failures.append("norm_ready did not return")
+    for j in range(16):
+        dut.pilh_valid.value = 1
+        dut.pilh_index.value = j
+        dut.pilh_data_flat.value = sum(pack16(*estimates[j][a]) << (32 * a) for a in range(NUM_ANT))
+        await FallingEdge(dut.clk)
+    dut.pilh_valid.value = 0
+    plant = Plant(rng, phase0=-0.03, freq=0.001, chest_delta=0, chest_start=0, timing0=0.3, drift=0.01, cp_long=0)
+    more, more_failures = await run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings, 16, pkt=1)
+    report(more, "after reset")
+    failures += more_failures
+    finish(failures)
