@@ -64,8 +64,9 @@ all rows to a sum and carry pair with a tree of 3:2 compressors. Each row is
 ``a`` gated by one bit of ``b``, with its sign bit inverted so that every row
 is non-negative, and the row of the sign bit of ``b`` is subtracted by
 inverting its other bits. One constant row takes back the offsets. The second
-stage adds the pair. The final adder is ``A_W + B_W`` bits wide, so products
-above 32 bits should be kept to 36 bits or less until synthesis shows margin.
+stage adds the pair in one ``A_W + B_W``-bit adder. Synthesis builds it as a
+ripple chain, which meets 575 MHz at the slow corner up to 32 bits (16 x 16
+leaves 36 ps), so keep products to 32 bits.
 
 Complex multiplier
 ------------------
@@ -131,8 +132,10 @@ magnitude times the CORDIC gain.
 ``ITER`` must lie between 1 and 20. The datapath carries ``x`` and ``y`` in
 ``IN_W + 6`` bits, which are the input times 2^4 (4 guard bits), and the
 angle ``z`` in 22 bits of turns (2^22 is one turn, 6 guard bits below the
-output), wrapping modulo one turn. Keep ``IN_W`` at 26 or less so that no
-stage adds more than 32 bits.
+output), wrapping modulo one turn. With ``IN_W`` of 16 the iterations meet
+575 MHz at the slow corner in synthesis with 34 ps to spare, while ``IN_W``
+of 24 misses by 83 ps, so shift wider inputs down to 16 bits before the
+CORDIC.
 
 The pre-rotation stage moves the vector into the right half plane:
 
