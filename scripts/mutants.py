@@ -38,6 +38,10 @@ OPERATORS = [
     ("xor-to-or", r"\s\^\s", " | "),
 ]
 
+# Reset conditions, generate selections and properties are not drawn: flipping a
+# reset fails every test at once and a generate choice changes the structure.
+NOT_LOGIC = re.compile(r"rst_n|: g_|\|->|\|=>|\$error|\$fatal")
+
 CONTROL_WORDS = re.compile(
     r"\b(if|case|state|valid|ready|done|last|first|count|enable|start|pending|full|empty|busy|"
     r"arm|slot|pkt|issue|drop|commit|error|ovf|strobe|req|ack)\w*",
@@ -72,9 +76,9 @@ def candidate_lines(files):
     for name in files:
         in_assertions = False
         for number, text in enumerate((ROOT / name).read_text().splitlines(), start=1):
-            if re.match(r"^\s*//\s*Assertions", text):
+            if re.match(r"^\s*//\s*Assertions", text) or "assert property" in text:
                 in_assertions = True
-            if in_assertions or SKIP.match(text):
+            if in_assertions or SKIP.match(text) or NOT_LOGIC.search(text):
                 continue
             for operator, pattern, replacement in OPERATORS:
                 match = re.search(pattern, text.split("//")[0])
