@@ -79,38 +79,40 @@ Map
    * - 0x028
      - ``TIMING0``
      - RW
-     - Staged. Bits 6:0 ``NC`` energy window (reset 32), bits 15:8
-       ``BACKOFF`` (reset 16), bits 22:16 ``TOL`` LS2 search half-width
+     - Staged. Bits 6:0 ``NC`` energy window (reset 64), bits 15:8
+       ``BACKOFF`` (reset 1), bits 22:16 ``TOL`` LS2 search half-width
        (reset 16), bits 31:24 ``LS2_PEAK_FRAC`` (reset 64).
    * - 0x02C
      - ``TIMING1``
      - RW
      - Staged. Bits 11:0 ``SEARCH_OFFSET``, signed (reset -32), bits 25:16
-       ``SEARCH_LEN`` (reset 256).
+       ``SEARCH_LEN`` (reset 480).
    * - 0x030
      - ``TRACK``
      - RW
      - Staged. Bits 3:0 ``PHASE_GAIN``, 7:4 ``FREQ_GAIN``, 11:8
        ``SLOPE_GAIN``, 15:12 ``RATE_GAIN``, bit 16 ``NCO_EN``, bit 17
-       ``SLIP_EN``. Reset 0.
+       ``SLIP_EN``. Reset 0x34131 (gains 1, 3, 1 and 4, both enables set).
    * - 0x034
      - ``EQ``
      - RW
-     - Staged. Bits 7:0 ``OUT_SCALE``, bits 15:8 ``WEIGHT_SCALE``. Reset 0.
+     - Staged. Bits 7:0 ``OUT_SCALE`` (reset 45), bits 15:8
+       ``WEIGHT_SCALE`` (reset 16).
    * - 0x038
      - ``SMOOTH``
      - RW
-     - Staged. Bit 0 ``SMOOTH_EN``. Reset 0.
+     - Staged. Bit 0 ``SMOOTH_EN``. Reset 1.
    * - 0x040 + 4 (5h + j)
      - ``SMOOTH_TAP``
      - RW
      - Staged. Bits 9:0 tap j (0 to 4) of the window of half-width h (0 to
-       4). Reset: tap 0 of every set 0x200, the others 0.
+       4), signed with 8 fraction bits. Reset: flat windows of up to seven
+       taps, listed below.
    * - 0x0C0
      - ``DET0``
      - RW
      - Live. Bits 7:0 ``PLATEAU_FRAC`` (reset 128), bits 15:8
-       ``PLATEAU_HOLD`` (reset 32), bits 23:16 ``CONFIRM_FRAC`` (reset 64).
+       ``PLATEAU_HOLD`` (reset 32), bits 23:16 ``CONFIRM_FRAC`` (reset 40).
    * - 0x0C4
      - ``DET1``
      - RW
@@ -148,7 +150,8 @@ Map
    * - 0x11C
      - ``RES_FAIL``
      - RO
-     - Bits 1:0 the failure code of the last decision (0 when it succeeded).
+     - Bits 2:0 the reason code of the last decision, as the fine timing
+       section of the arithmetic specification lists them.
    * - 0x13C
      - ``CNT_CLEAR``
      - WO
@@ -173,6 +176,26 @@ Map
      - ``PILOT``
      - RWT
      - Pilot n: bits 8:0 the bin (0 to 511), bits 17:16 its QPSK code.
+
+The reset values of the staged set are settings with which the reference
+model met the timing target (``NC`` 64, ``BACKOFF`` 1, ``TOL`` 16, the longest
+search). The reset smoothing windows are flat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Half-width h
+     - Taps 0 to 4
+   * - 0
+     - 256, 0, 0, 0, 0
+   * - 1
+     - 86, 85, 0, 0, 0
+   * - 2
+     - 52, 51, 51, 0, 0
+   * - 3
+     - 40, 36, 36, 36, 0
+   * - 4
+     - 40, 36, 36, 36, 0
 
 Status bits
 -----------

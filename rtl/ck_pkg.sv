@@ -227,7 +227,7 @@ package ck_pkg;
   } ck_apb_rsp_t;
 
   // Events and results collected by the registers
-  localparam int unsigned FAIL_CODE_W = 2;
+  localparam int unsigned FAIL_CODE_W = 3;
 
   typedef struct packed {
     logic                       detect;

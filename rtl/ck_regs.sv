@@ -92,16 +92,51 @@ module ck_regs
   localparam logic [MAX_ANT-1:0] BUILT_ANTENNAS = MAX_ANT'((1 << CFG.num_ant) - 1);
   localparam logic [31:0] ID_VALUE = {16'h434B, 8'h01, 8'(CFG.num_ant)};
 
-  // Reset values of the packet settings
+  // Reset values, the settings that met the timing target in the model
   localparam logic [SYM_CNT_W-1:0] RESET_NUM_DATA = 10'd8;
-  localparam logic [FFT_LOG2-1:0] RESET_FFT_SHIFT = 9'b1_0101_0101;
-  localparam logic [6:0] RESET_NC = 7'd32;
-  localparam logic [7:0] RESET_BACKOFF = 8'd16;
+  localparam logic [FFT_LOG2-1:0] RESET_FFT_SHIFT = 9'h155;
+  localparam logic [6:0] RESET_NC = 7'd64;
+  localparam logic [7:0] RESET_BACKOFF = 8'd1;
   localparam logic [6:0] RESET_TOL = 7'd16;
   localparam logic [7:0] RESET_LS2_PEAK_FRAC = 8'd64;
   localparam logic signed [11:0] RESET_SEARCH_OFFSET = -12'sd32;
-  localparam logic [9:0] RESET_SEARCH_LEN = 10'd256;
-  localparam logic [SMOOTH_TAP_W-1:0] RESET_CENTRE_TAP = SMOOTH_TAP_W'(1 << (SMOOTH_TAP_W - 1));
+  localparam logic [9:0] RESET_SEARCH_LEN = 10'd480;
+  localparam logic [7:0] RESET_OUT_SCALE = 8'd45;
+  localparam logic [7:0] RESET_WEIGHT_SCALE = 8'd16;
+
+  // Flat smoothing windows of up to seven taps, each set summing to 256
+  localparam ck_smooth_set_t [SMOOTH_HALF:0] RESET_SMOOTH_TAPS = '{
+    '{10'd0, 10'd36, 10'd36, 10'd36, 10'd40},
+    '{10'd0, 10'd36, 10'd36, 10'd36, 10'd40},
+    '{10'd0, 10'd0, 10'd51, 10'd51, 10'd52},
+    '{10'd0, 10'd0, 10'd0, 10'd85, 10'd86},
+    '{10'd0, 10'd0, 10'd0, 10'd0, 10'd256}
+  };
+
+  localparam ck_ctx_t RESET_CTX = '{
+    cp_long: 1'b0,
+    num_data: RESET_NUM_DATA,
+    fft_shift: RESET_FFT_SHIFT,
+    ant_mask: BUILT_ANTENNAS,
+    timing: '{
+      nc: RESET_NC,
+      backoff: RESET_BACKOFF,
+      search_offset: RESET_SEARCH_OFFSET,
+      search_len: RESET_SEARCH_LEN,
+      tol: RESET_TOL,
+      ls2_peak_frac: RESET_LS2_PEAK_FRAC
+    },
+    chest: '{smooth_en: 1'b1, smooth_taps: RESET_SMOOTH_TAPS},
+    track: '{
+      phase_gain: 4'd1,
+      freq_gain: 4'd3,
+      slope_gain: 4'd1,
+      rate_gain: 4'd4,
+      nco_en: 1'b1,
+      slip_en: 1'b1
+    },
+    eq: '{out_scale: RESET_OUT_SCALE, weight_scale: RESET_WEIGHT_SCALE}
+  };
 
   // APB phases
   logic out_of_reset_q;
@@ -359,36 +394,12 @@ module ck_regs
     if (!rst_n) begin
       enable_q <= 1'b0;
       irq_enable_q <= '0;
-      staged_q <= '0;
-      staged_q.num_data <= RESET_NUM_DATA;
-      staged_q.ant_mask <= BUILT_ANTENNAS;
-      staged_q.fft_shift <= RESET_FFT_SHIFT;
-      staged_q.timing.nc <= RESET_NC;
-      staged_q.timing.backoff <= RESET_BACKOFF;
-      staged_q.timing.tol <= RESET_TOL;
-      staged_q.timing.ls2_peak_frac <= RESET_LS2_PEAK_FRAC;
-      staged_q.timing.search_offset <= RESET_SEARCH_OFFSET;
-      staged_q.timing.search_len <= RESET_SEARCH_LEN;
-      for (int set = 0; set < SMOOTH_SETS; set++) begin
-        staged_q.chest.smooth_taps[set][0] <= RESET_CENTRE_TAP;
-      end
-      committed_q <= '0;
-      committed_q.num_data <= RESET_NUM_DATA;
-      committed_q.ant_mask <= BUILT_ANTENNAS;
-      committed_q.fft_shift <= RESET_FFT_SHIFT;
-      committed_q.timing.nc <= RESET_NC;
-      committed_q.timing.backoff <= RESET_BACKOFF;
-      committed_q.timing.tol <= RESET_TOL;
-      committed_q.timing.ls2_peak_frac <= RESET_LS2_PEAK_FRAC;
-      committed_q.timing.search_offset <= RESET_SEARCH_OFFSET;
-      committed_q.timing.search_len <= RESET_SEARCH_LEN;
-      for (int set = 0; set < SMOOTH_SETS; set++) begin
-        committed_q.chest.smooth_taps[set][0] <= RESET_CENTRE_TAP;
-      end
+      staged_q <= RESET_CTX;
+      committed_q <= RESET_CTX;
       det_q <= '0;
       det_q.plateau_frac <= 8'd128;
       det_q.plateau_hold <= 8'd32;
-      det_q.confirm_frac <= 8'd64;
+      det_q.confirm_frac <= 8'd40;
       det_q.acc_len <= 11'd512;
       det_q.fall_timeout <= 12'd2048;
     end else begin

@@ -105,22 +105,25 @@ async def reset_values(dut):
         REGS.REG_IRQ_PENDING: 0,
         REGS.REG_PKT: ((1 << NUM_ANT) - 1) << REGS.PKT_ANT_MASK_SHIFT | 8 << REGS.PKT_NUM_DATA_SHIFT,
         REGS.REG_FFT: 0x155,
-        REGS.REG_TIMING0: 32 | 16 << REGS.TIMING0_BACKOFF_SHIFT | 16 << REGS.TIMING0_TOL_SHIFT
+        REGS.REG_TIMING0: 64 | 1 << REGS.TIMING0_BACKOFF_SHIFT | 16 << REGS.TIMING0_TOL_SHIFT
         | 64 << REGS.TIMING0_PEAK_SHIFT,
-        REGS.REG_TIMING1: (-32 & 0xFFF) | 256 << REGS.TIMING1_LEN_SHIFT,
-        REGS.REG_TRACK: 0,
-        REGS.REG_EQ: 0,
-        REGS.REG_SMOOTH: 0,
-        REGS.REG_DET0: 128 | 32 << REGS.DET0_PLATEAU_HOLD_SHIFT | 64 << REGS.DET0_CONFIRM_FRAC_SHIFT,
+        REGS.REG_TIMING1: (-32 & 0xFFF) | 480 << REGS.TIMING1_LEN_SHIFT,
+        REGS.REG_TRACK: 1 << REGS.TRACK_PHASE_GAIN_SHIFT | 3 << REGS.TRACK_FREQ_GAIN_SHIFT
+        | 1 << REGS.TRACK_SLOPE_GAIN_SHIFT | 4 << REGS.TRACK_RATE_GAIN_SHIFT | REGS.TRACK_NCO_EN | REGS.TRACK_SLIP_EN,
+        REGS.REG_EQ: 45 | 16 << REGS.EQ_WEIGHT_SCALE_SHIFT,
+        REGS.REG_SMOOTH: REGS.SMOOTH_EN,
+        REGS.REG_DET0: 128 | 32 << REGS.DET0_PLATEAU_HOLD_SHIFT | 40 << REGS.DET0_CONFIRM_FRAC_SHIFT,
         REGS.REG_DET1: 512 | 2048 << REGS.DET1_FALL_TIMEOUT_SHIFT,
         REGS.REG_RES_COARSE: 0,
         REGS.REG_RES_THETA1: 0,
         REGS.REG_RES_SLIPS: 0,
         REGS.REG_CNT_CLEAR: 0,
     }
+    flat_sets = [[256], [86, 85], [52, 51, 51], [40, 36, 36, 36], [40, 36, 36, 36]]
     for half in range(5):
         for tap in range(5):
-            expected[REGS.REG_SMOOTH_TAP(half, tap)] = 0x200 if tap == 0 else 0
+            taps = flat_sets[half]
+            expected[REGS.REG_SMOOTH_TAP(half, tap)] = taps[tap] if tap < len(taps) else 0
     for counter in (0, 1, 2, 3, 4, 5, 8, 9, 10, 11):
         expected[REGS.REG_CNT(counter)] = 0
     for address, value in expected.items():
@@ -158,7 +161,7 @@ async def byte_strobes(dut):
     assert after == (before & ~0x00FF0000) | (0xA5A5A5A5 & 0x007F0000), f"{after:#x}"
     assert await apb.write(REGS.REG_DET0, 0x00000011, strobe=0b0001) == 0
     data, _ = await apb.read(REGS.REG_DET0)
-    assert data == 0x11 | 32 << 8 | 64 << 16
+    assert data == 0x11 | 32 << 8 | 40 << 16
 
 
 @cocotb.test()
@@ -304,6 +307,14 @@ async def status_counters_irq(dut):
         data, _ = await apb.read(REGS.REG_CNT(counter))
         assert data == counts.get(counter, 0), f"counter {counter} reads {data}"
 
+    # Clear through one byte lane only: the other lane's counters keep counting
+    assert await apb.write(REGS.REG_CNT_CLEAR, 0xFFFFFFFF, strobe=0b0010) == 0
+    data, _ = await apb.read(REGS.REG_CNT(REGS.CNT_SAT(0)))
+    assert data == 0, "saturation counter not cleared through its byte lane"
+    data, _ = await apb.read(REGS.REG_CNT(REGS.CNT_DROP))
+    assert data == 5, "a counter outside the written byte lane was cleared"
+    counts[REGS.CNT_SAT(0)] = 0
+
     # Clear and count in the same cycle: the counter reads 1, and the sticky bit stays set
     dut.events.value = 0
     apb_task = cocotb.start_soon(apb.access(REGS.REG_CNT_CLEAR, 1 << REGS.CNT_FALSE_TRIG, True))
@@ -368,7 +379,7 @@ async def reset_mid_traffic(dut):
     data, error, waits = await apb.access(REGS.REG_IRQ_EN)
     assert error == 0 and data == 0 and waits == 0
     data, _ = await apb.read(REGS.REG_TRACK)
-    assert data == 0
+    assert data == 0x34131
     status, _ = await apb.read(REGS.REG_STATUS)
     assert status == 0
 
