@@ -299,20 +299,24 @@ async def test_drain(dut):
 
 @cocotb.test()
 async def test_overflow_sources(dut):
-    """A saturated difference alone, and a saturation in the last output pair alone, set the flag."""
+    """A saturated difference, the last output pair, or one part of a complex sum alone sets the flag."""
     rng = np.random.default_rng(707)
     step = np.where(np.arange(model.FFT_N) < model.FFT_N // 2, SAMPLE_MAX, SAMPLE_MIN) + 0j
+    real_only = np.full(model.FFT_N, SAMPLE_MAX + 0j)
+    imaginary_only = np.full(model.FFT_N, 1j * SAMPLE_MIN)
     windows = [
         Window(step, random_tag(rng, 0), 0x1FE, label="stage 0 difference"),
         Window(tone(511, 1800.0), random_tag(rng, 1), 0x0FF, label="final stage, last pair"),
+        Window(real_only, random_tag(rng, 0), 0x1FE, label="real part alone"),
+        Window(imaginary_only, random_tag(rng, 0), 0x1FE, label="imaginary part alone"),
         Window(ofdm_symbol(rng), random_tag(rng, 0), 0x1FE, label="clean symbol after saturation"),
     ]
-    words = build_stimulus(windows, [0, 0], [0x1FE, 0x0FF], rng)
+    words = build_stimulus(windows, [0, 0, 0, 0], [0x1FE, 0x0FF], rng)
     records = await run(dut, words)
     summary = check_windows(dut, windows, records)
-    for number, window in enumerate(windows[:2]):
+    for number, window in enumerate(windows[:4]):
         assert summary[number][2], f"{window.label}: the model shows no saturation"
-    assert not summary[2][2], "the clean symbol saturates in the model"
+    assert not summary[4][2], "the clean symbol saturates in the model"
 
 
 @cocotb.test()
