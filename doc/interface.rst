@@ -140,7 +140,8 @@ Output stall bound
 The symbol buffer holds 384 beats. With the equalizer writing 192 beats every
 P/2 cycles, the stream can hold ``m_axis_tready`` low for up to the number of
 cycles in the table below, starting at any point, and lose nothing, provided
-it then accepts at full rate.
+it then accepts at full rate. The figures hold for every valid pilot table.
+The symbol buffer's section of the arithmetic specification derives them.
 
 .. list-table::
    :header-rows: 1
@@ -148,9 +149,9 @@ it then accepts at full rate.
    * - CP
      - Longest stall without a drop
    * - 64
-     - given in the symbol buffer's section of the arithmetic specification
+     - 376 cycles
    * - 128
-     - given in the symbol buffer's section of the arithmetic specification
+     - 440 cycles
 
 A longer stall drops the packet: when a beat finds the buffer full, the
 partially written symbol is removed (it was never visible), the rest of the
