@@ -15,6 +15,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 SHARES = ROOT / "dv" / "mutants" / "shares.csv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.csv"
+MAX_WAIVERS = 2
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -64,6 +66,13 @@ def write_table(rows):
         writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
+
+
+def read_waivers():
+    if not WAIVERS.exists():
+        return {}
+    with open(WAIVERS, newline="") as handle:
+        return {row["id"]: row["reason"] for row in csv.DictReader(handle)}
 
 
 def read_shares():
@@ -178,6 +187,14 @@ def run(args):
     rows = [row for row in rows if row["unit"] in active]
     if args.unit:
         rows = [row for row in rows if row["unit"] in args.unit]
+    waivers = read_waivers()
+    if len(waivers) > MAX_WAIVERS:
+        print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+        return 1
+    for row in rows:
+        if row["id"] in waivers:
+            print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']}: waived, {waivers[row['id']]}")
+    rows = [row for row in rows if row["id"] not in waivers]
     killed = survived = not_run = 0
     jobs = max(1, (os.cpu_count() or 2) // 2)
     print(f"mutants: running {len(rows)} deliberate test bugs of units {' '.join(active)}", flush=True)
@@ -193,8 +210,7 @@ def run(args):
                 not_run += 1
                 print(log[-3000:])
     print(f"mutants: {killed} killed, {survived} survived, {not_run} not run")
-    waived = [row for row in read_table() if row.get("kind") == "waived"]
-    return 0 if survived == 0 and not_run == 0 and len(waived) <= 2 else 1
+    return 0 if survived == 0 and not_run == 0 else 1
 
 
 def main():
