@@ -44,15 +44,16 @@ First review
      - high
      - Two packet context slots, selected by the packet bit in every window
        tag. Slip requests carry the packet bit.
-     - planned: ``test-framer`` back-to-back packets with different CP and
-       symbol counts
+     - ``test-framer`` ``test_back_to_back`` (different CP and symbol
+       counts, a slip in the first packet's tail); the top-level
+       back-to-back packet test is planned
    * - 4
      - With input valid held low after a packet, a fixed-delay buffer strands
        the last symbols.
      - high
      - The framer paces the buffer's read side, issues a window only when all
        its samples are present and at least P/2 cycles after the previous one.
-     - planned: ``test-framer`` valid held low after the packet
+     - ``test-framer`` ``test_valid_low_after_packet``
    * - 5
      - Clearing the running sum for LS2 after theta1 loses lambda values and
        pins theta2 to the window edge.
@@ -66,21 +67,24 @@ First review
      - medium
      - NCO correction version in the window tag. The tracker corrects only
        from symbols that carry its previous correction.
-     - planned: ``test-pilot-track`` correction versions
+     - ``test-pilot-track`` ``nco_loop`` (corrections only from symbols
+       that carry the previous one, closed loop through a plant that
+       applies them four symbols late)
    * - 7
      - A stall of 250 cycles at CP 64 drops a packet because whole-symbol
        admission leaves only 125 beats free.
      - medium
      - Beat-by-beat admission with rollback of the invisible partial symbol.
        The exact stall bound is in the interface specification.
-     - planned: ``test-out-buffer`` stalls at the bound and one cycle past it
+     - ``test-out-buffer`` ``test_stall_bound`` (376 and 377 cycles at
+       CP 64, 440 and 441 at CP 128)
    * - 8
      - A dropped or disabled packet leaves the stream open, and the next
        packet's first beat follows without an end mark.
      - medium
      - Early-end mark in ``tuser`` on the newest committed beat, under the
        rule of the second review, case 5.
-     - planned: ``test-out-buffer`` drop and disable cases
+     - ``test-out-buffer`` ``test_drop_rollback`` and ``test_enable_clear``
    * - 9
      - With a 7-tap smoother and raw pilot fits the EVM budget does not close
        (0.134 N0 against 0.122 N0).
@@ -122,7 +126,8 @@ Second review
      - high
      - ``agc_release`` is also strobed when a packet's last sample has entered
        and when enable is cleared after a freeze.
-     - planned: ``test-framer`` release strobes
+     - ``test-framer`` ``test_false_trigger_and_release`` and
+       ``test_enable_clear``
    * - 2
      - Two echoes of equal power make the strongest path differ between LS1
        and LS2, and with tol 16 a path 40 samples after theta1 is never
@@ -141,7 +146,7 @@ Second review
      - The phase slope is measured for each packet from the raw LS1 estimate
        (angle of the sum of H[k+1] conj(H[k])) and removed and restored around
        the smoother.
-     - planned: ``test-chest`` delay of 20 samples into the window, unbiased
+     - ``test-chest`` ``delay_20_unbiased``
    * - 4
      - The derotator advances only on sample cycles, so when the input stops
        after a packet the last samples wait in its pipeline and the last
@@ -149,7 +154,8 @@ Second review
      - high
      - The derotator pipeline runs every cycle with a valid bit beside the
        data. Only the phase accumulator is gated by the sample valid.
-     - planned: ``test-derotate`` drain with the input stopped
+     - ``test-derotate`` ``drain_with_input_stopped`` and ``test-framer``
+       ``test_valid_low_after_packet``
    * - 5
      - The early-end mark can land on a complete packet's final beat, or
        change ``tuser`` of a beat already presented with ``tvalid`` high.
@@ -157,7 +163,8 @@ Second review
      - A beat is marked only if it belongs to the packet being ended and has
        not been presented. Otherwise the stream is unchanged and the event is
        reported in status only.
-     - planned: ``test-out-buffer`` early-end cases
+     - ``test-out-buffer`` ``test_complete_packet_not_marked`` and
+       ``test_early_end_positions``
    * - 6
      - The configuration is checked only at enable, but CP can be changed
        while enabled, so CP 64 with a back-off meant for CP 128 passes
@@ -167,4 +174,4 @@ Second review
        snapshot by a commit write, which checks them as one set. An invalid
        set is refused with the sticky configuration error and the previous
        set is kept.
-     - planned: register tests of the commit check
+     - ``test-regs`` ``commit_check``
