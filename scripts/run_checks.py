@@ -7,7 +7,7 @@ import subprocess
 import sys
 import time
 
-SIM_LINE = re.compile(r"^sim: (\S+): (\d+) passed, (\d+) failed, (\d+) known$")
+SIM_LINE = re.compile(r"^(?:sim: )?([\w.-]+): (\d+) passed, (\d+) failed(?:, (\d+) known)?\b")
 PYTEST_LINE = re.compile(r"^=+ (.*) in [0-9.]+s.*=+$")
 MUTANT_LINE = re.compile(r"^mutants: (\d+) killed, (\d+) survived, (\d+) not run$")
 
@@ -33,7 +33,7 @@ def count_tests(lines):
         if match:
             passed += int(match.group(2))
             failed += int(match.group(3))
-            known += int(match.group(4))
+            known += int(match.group(4) or 0)
             continue
         match = PYTEST_LINE.match(line)
         if match:
