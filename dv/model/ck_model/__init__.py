@@ -1,0 +1,1 @@
+"""Cookstown-OFDM reference model."""

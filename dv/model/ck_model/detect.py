@@ -1,0 +1,211 @@
+"""Packet detector and coarse sync model."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .air import coef_value
+from .fixed import as_int, floor_shift, round_shift, saturate, wrap
+
+LAG = 64
+ACC_W = 29
+NORM_W = 11
+TERM_W = 18
+
+
+@dataclass
+class DetectSettings:
+    plateau_frac: int = 128
+    plateau_hold: int = 32
+    acc_len: int = 512
+    confirm_frac: int = 64
+    fall_timeout: int = 2048
+
+
+def bitlen(values):
+    """Number of bits up to the highest one of non-negative integers."""
+    values = as_int(values)
+    out = np.zeros(values.shape, np.int64)
+    for bit in range(64):
+        out = np.where(values >> bit != 0, bit + 1, out)
+    return out
+
+
+def _running_sum(values, length):
+    cumulative = np.concatenate([np.zeros((1,) + values.shape[1:], np.int64), np.cumsum(values, axis=0)])
+    index = np.arange(1, len(values) + 1)
+    return cumulative[index] - cumulative[np.maximum(index - length, 0)]
+
+
+def _delayed(values, lag):
+    out = np.zeros_like(values)
+    out[lag:] = values[:len(values) - lag]
+    return out
+
+
+@dataclass
+class Metrics:
+    """Per-sample detector quantities, indexed by sample number since reset."""
+    p_re: np.ndarray
+    p_im: np.ndarray
+    r_window: np.ndarray
+    r_both: np.ndarray
+    plateau: np.ndarray
+    confirm: np.ndarray
+    block_shift: np.ndarray
+
+
+def metrics(samples, short_coef, settings):
+    """Compute P, R, the plateau flags and the confirm flags for every sample.
+
+    samples has one row per antenna and holds every sample since reset.
+    """
+    x_re = np.atleast_2d(as_int(samples.real))
+    x_im = np.atleast_2d(as_int(samples.imag))
+    old_re = np.array([_delayed(row, LAG) for row in x_re])
+    old_im = np.array([_delayed(row, LAG) for row in x_im])
+
+    # Form the lag product and energy, rounded after the antenna sum
+    c_re = round_shift(np.sum(x_re * old_re + x_im * old_im, axis=0), 4)
+    c_im = round_shift(np.sum(x_im * old_re - x_re * old_im, axis=0), 4)
+    e = round_shift(np.sum(x_re ** 2 + x_im ** 2, axis=0), 4)
+
+    # Keep the running sums
+    p_re = _running_sum(c_re, LAG)
+    p_im = _running_sum(c_im, LAG)
+    r_window = _running_sum(e, LAG)
+    r_both = r_window + _delayed(r_window, LAG)
+
+    # Decide the plateau on a shared block shift
+    s = np.maximum(0, bitlen(r_both) - NORM_W)
+    rn = r_both >> s
+    pn_re = p_re >> s
+    pn_im = p_im >> s
+    plateau = pn_re ** 2 + pn_im ** 2 > (settings.plateau_frac * rn ** 2) >> 10
+
+    # Correlate each antenna with the short sequence in two halves
+    codes = np.asarray(short_coef)
+    q = coef_value(codes[:, 0]) + 1j * coef_value(codes[:, 1])
+    q_re = as_int(q.real)
+    q_im = as_int(q.imag)
+    v = np.maximum(0, bitlen(r_window) - NORM_W)
+    v = v + (v & 1)
+    energy = r_window >> v
+    g_shift = v // 2 + 2
+    power = np.zeros(len(e), np.int64)
+    for row_re, row_im in zip(x_re, x_im):
+        padded_re = np.concatenate([np.zeros(LAG - 1, np.int64), row_re])
+        padded_im = np.concatenate([np.zeros(LAG - 1, np.int64), row_im])
+        windows_re = np.lib.stride_tricks.sliding_window_view(padded_re, LAG)
+        windows_im = np.lib.stride_tricks.sliding_window_view(padded_im, LAG)
+        for half in (slice(0, 32), slice(32, 64)):
+            f_re = windows_re[:, half] @ q_re[half] + windows_im[:, half] @ q_im[half]
+            f_im = windows_im[:, half] @ q_re[half] - windows_re[:, half] @ q_im[half]
+            power += (f_re >> g_shift) ** 2 + (f_im >> g_shift) ** 2
+    q_energy = int(np.sum(q_re ** 2 + q_im ** 2))
+    confirm = power > (settings.confirm_frac * q_energy * energy) >> 9
+
+    return Metrics(p_re=p_re, p_im=p_im, r_window=r_window, r_both=r_both,
+                   plateau=plateau, confirm=confirm, block_shift=s)
+
+
+@dataclass
+class DetectEvent:
+    kind: str
+    sample: int
+
+
+@dataclass
+class Acquisition:
+    """One successful acquisition: trigger, coarse estimate and plateau fall."""
+    trigger: int
+    acc_end: int
+    acc_re: int
+    acc_im: int
+    angle: int
+    incr: int
+    fall: int
+
+
+@dataclass
+class DetectResult:
+    events: list = field(default_factory=list)
+    acquisition: Acquisition = None
+
+
+def _run_lengths(flags):
+    """Length of the run of True ending at each sample."""
+    flags = np.asarray(flags, bool)
+    index = np.arange(len(flags))
+    last_false = np.maximum.accumulate(np.where(flags, -1, index))
+    return np.where(flags, index - last_false, 0)
+
+
+def _first_run(lengths, start, hold, stop=None):
+    """First sample n at or after start + hold - 1 whose run since start reaches hold."""
+    begin = start + hold - 1
+    window = lengths[begin:stop]
+    hits = np.flatnonzero(window >= hold)
+    return begin + int(hits[0]) if len(hits) else None
+
+
+def detect(samples, short_coef, settings, start=0, angle_of=None, met=None):
+    """Search from sample start for one acquisition, following the control rules.
+
+    Returns every strobe as an event with its sample number, and the first
+    acquisition that reaches its plateau fall. angle_of turns the accumulator
+    into the 16-bit lag-64 angle.
+    """
+    met = met if met is not None else metrics(samples, short_coef, settings)
+    count = len(met.plateau)
+    hold = max(1, settings.plateau_hold)
+    length = max(1, settings.acc_len)
+    plateau_runs = _run_lengths(met.plateau)
+    fall_runs = _run_lengths(~met.plateau)
+    result = DetectResult()
+    search = start
+
+    while True:
+        # Search for a run of plateau samples
+        trigger = _first_run(plateau_runs, search, hold)
+        if trigger is None:
+            return result
+        result.events.append(DetectEvent("agc_freeze", trigger))
+        acc_end = trigger + length
+        if acc_end >= count:
+            return result
+
+        # Accumulate while the plateau holds
+        span = slice(trigger + 1, acc_end + 1)
+        broken = np.flatnonzero(~met.plateau[span])
+        if len(broken):
+            failure = trigger + 1 + int(broken[0])
+            result.events.append(DetectEvent("false_trig", failure))
+            search = failure + 1
+            continue
+        if not met.confirm[span].any():
+            result.events.append(DetectEvent("false_trig", acc_end))
+            search = acc_end + 1
+            continue
+        a = max(0, int(met.block_shift[trigger]) - 4)
+        acc_re = int(wrap(np.sum(saturate(floor_shift(met.p_re[span], a), TERM_W)[0]), ACC_W))
+        acc_im = int(wrap(np.sum(saturate(floor_shift(met.p_im[span], a), TERM_W)[0]), ACC_W))
+        angle = angle_of(acc_re >> 9, acc_im >> 9)
+        incr = int(wrap(-(angle << 10), 32))
+        result.events.append(DetectEvent("acq_valid", acc_end))
+
+        # Wait for the plateau to fall or time out
+        timeout = trigger + settings.fall_timeout
+        fall_end = _first_run(fall_runs, acc_end + 1, hold)
+        first_timeout = max(timeout, acc_end + 1)
+        if fall_end is None or fall_end > first_timeout:
+            if first_timeout >= count:
+                return result
+            result.events.append(DetectEvent("false_trig", first_timeout))
+            search = first_timeout + 1
+            continue
+        fall = fall_end - hold + 1
+        result.events.append(DetectEvent("fall_valid", fall))
+        result.acquisition = Acquisition(trigger=trigger, acc_end=acc_end, acc_re=acc_re, acc_im=acc_im,
+                                         angle=angle, incr=incr, fall=fall)
+        return result

@@ -1,0 +1,93 @@
+"""Packet detector model."""
+
+import numpy as np
+
+from ck_model import air, channel, common, detect
+from ck_model.fixed import wrap
+
+
+def cordic(x, y):
+    return common.cordic_angle(x, y, 20, 16)
+
+
+def packet_capture(offset_hz=0.0, snr_db=20.0, num_ant=1, lead=800, profile="short", seed="test/detect", index=0):
+    tables = air.make_tables()
+    packet = air.transmit(tables, 2, lead=lead, tail=1500)
+    capture = channel.receive(packet, num_ant=num_ant, profile=profile, snr_db=snr_db,
+                              offset_hz=offset_hz, seed=seed, index=index)
+    return tables, packet, capture
+
+
+def test_lag_product_within_rounding_of_float():
+    tables, packet, capture = packet_capture(num_ant=2)
+    settings = detect.DetectSettings()
+    met = detect.metrics(capture.samples, tables.short_coef, settings)
+    x = capture.samples.astype(complex)
+    lagged = np.zeros_like(x)
+    lagged[:, 64:] = x[:, :-64]
+    product = np.sum(x * np.conj(lagged), axis=0) / 16
+    energy = np.sum(np.abs(x) ** 2, axis=0) / 16
+    kernel = np.ones(64)
+    p_float = np.convolve(product, kernel)[:len(product)]
+    r_float = np.convolve(energy, kernel)[:len(energy)]
+    assert np.max(np.abs(met.p_re - p_float.real)) <= 32
+    assert np.max(np.abs(met.p_im - p_float.imag)) <= 32
+    assert np.max(np.abs(met.r_window - r_float)) <= 32
+    assert np.array_equal(met.r_both[64:], met.r_window[64:] + met.r_window[:-64])
+
+
+def test_plateau_follows_the_float_ratio():
+    tables, packet, capture = packet_capture(snr_db=15.0, profile="awgn")
+    settings = detect.DetectSettings()
+    met = detect.metrics(capture.samples, tables.short_coef, settings)
+    ratio = (met.p_re.astype(float) ** 2 + met.p_im.astype(float) ** 2) / np.maximum(met.r_both / 2.0, 1) ** 2
+    threshold = settings.plateau_frac / 256
+    clear = np.abs(ratio - threshold) > 0.05 * threshold + 0.01
+    assert np.array_equal(met.plateau[clear], (ratio > threshold)[clear])
+    section = slice(packet.short_start + 200, packet.ls1_start - 10)
+    assert met.plateau[section].all()
+    peaks = met.confirm[section][:64 * 10].reshape(10, 64)
+    assert peaks.any(axis=1).all()
+
+
+def test_acquisition_of_a_packet():
+    for offset in (0.0, 4e6, -8e6, 8.9e6):
+        tables, packet, capture = packet_capture(offset_hz=offset)
+        result = detect.detect(capture.samples, tables.short_coef, detect.DetectSettings(), angle_of=cordic)
+        kinds = [event.kind for event in result.events]
+        acq = result.acquisition
+        measured = acq.angle / 65536 / 64 * air.SAMPLE_RATE
+        print(f"offset {offset / 1e6:+.2f} MHz: events {kinds}, estimate {measured / 1e6:+.4f} MHz")
+        assert kinds == ["agc_freeze", "acq_valid", "fall_valid"]
+        assert packet.short_start <= acq.trigger < packet.short_start + 256
+        assert packet.ls1_start <= acq.fall < packet.ls1_start + 96
+        assert abs(measured - offset) < 44.9e3
+        assert acq.incr == wrap(-(acq.angle * 1024), 32)
+
+
+def test_noise_alone_never_acquires():
+    tables = air.make_tables()
+    rng = np.random.default_rng(21)
+    noise = channel.quantize(channel.add_noise(np.zeros(20000, complex), 0.0, 512.0, rng))[None, :]
+    result = detect.detect(noise, tables.short_coef, detect.DetectSettings(), angle_of=cordic)
+    assert result.acquisition is None
+    freezes = sum(event.kind == "agc_freeze" for event in result.events)
+    releases = sum(event.kind == "false_trig" for event in result.events)
+    assert freezes - releases in (0, 1)
+
+
+def test_false_trigger_then_real_packet():
+    tables = air.make_tables()
+    packet = air.transmit(tables, 2, lead=3000, tail=1500)
+    rng = np.random.default_rng(3)
+    burst = np.tile(rng.standard_normal(64) + 1j * rng.standard_normal(64), 12) * 360
+    samples = packet.samples.copy()
+    samples[200:200 + len(burst)] += burst
+    capture = channel.quantize(channel.add_noise(samples, 25.0, 512.0, rng))[None, :]
+    result = detect.detect(capture, tables.short_coef, detect.DetectSettings(), angle_of=cordic)
+    kinds = [event.kind for event in result.events]
+    print(f"events {[(event.kind, event.sample) for event in result.events]}")
+    assert kinds[:2] == ["agc_freeze", "false_trig"]
+    assert result.events[0].sample < 1000
+    assert result.acquisition is not None
+    assert packet.short_start <= result.acquisition.trigger < packet.ls1_start

@@ -1,0 +1,108 @@
+"""Fine timing model."""
+
+import numpy as np
+
+from ck_model import air, channel, timing
+
+
+def clean_capture(packet, taps, snr_db=60.0, seed="test/timing"):
+    profile = channel._finish(np.asarray(taps, complex))
+    faded = channel.apply_profile(packet.samples, profile)
+    rng = np.random.default_rng(5)
+    noisy = channel.add_noise(faded, snr_db, packet.rms, rng)
+    return channel.quantize(noisy)[None, :], profile
+
+
+def test_correlation_is_exact():
+    tables = air.make_tables()
+    rng = np.random.default_rng(11)
+    samples = rng.integers(-2048, 2048, 1600) + 1j * rng.integers(-2048, 2048, 1600)
+    re, im = timing.correlate(samples, tables.long_coef, 100, 700)
+    qr, qi = timing.quantize_input(samples)
+    q = qr + 1j * qi
+    c = air.coef_value(tables.long_coef[:, 0]) + 1j * air.coef_value(tables.long_coef[:, 1])
+    exact = np.correlate(q[100:100 + 700 + 511], c, mode="valid")
+    assert np.array_equal(re, np.floor((exact.real + 32) / 64))
+    assert np.array_equal(im, np.floor((exact.imag + 32) / 64))
+    assert np.max(np.abs(exact.real)) <= 98304 and np.max(np.abs(re)) <= 1536
+
+
+def test_input_quantizer_range():
+    re, im = timing.quantize_input(np.array([2047, 1007, 1008, -1040, -1041, -2048, 15, 16, -16, -17]) + 0j)
+    assert list(re) == [31, 31, 31, -32, -32, -32, 0, 1, 0, -1]
+
+
+def test_single_path_decision():
+    tables = air.make_tables()
+    packet = air.transmit(tables, 1, lead=600, tail=1400)
+    samples, profile = clean_capture(packet, [0, 0, 0, 1.0])
+    first = packet.ls1_body + 3
+    fall = packet.ls1_start + 30
+    settings = timing.TimingSettings(nc=32, backoff=16, search_offset=-32, search_len=256, tol=16)
+    decision = timing.fine_timing(samples, tables.long_coef, fall, settings)
+    print(f"theta1 {decision.theta1 - first}, theta2 {decision.theta2 - first - 576}, p1 {decision.p1 - first}")
+    assert decision.ok and decision.reason == timing.REASON_OK
+    assert decision.p1 == first
+    assert first - 31 <= decision.theta1 <= first
+    assert first - 31 <= decision.estimate <= first
+    assert decision.start == decision.estimate - 16
+    assert decision.estimate == (decision.theta1 + decision.theta2 - 576) // 2
+
+
+def test_strongest_path_is_tracked():
+    tables = air.make_tables()
+    packet = air.transmit(tables, 1, lead=600, tail=1400)
+    taps = np.zeros(41, complex)
+    taps[0] = 0.3
+    taps[40] = 1.0
+    samples, _ = clean_capture(packet, taps)
+    first = packet.ls1_body
+    settings = timing.TimingSettings(nc=64, backoff=1, search_offset=-32, search_len=400, tol=8)
+    decision = timing.fine_timing(samples, tables.long_coef, packet.ls1_start + 30, settings)
+    assert decision.ok
+    assert decision.p1 == first + 40
+    assert first + 40 - 63 <= decision.theta1 <= first
+    assert first - 64 + 40 <= decision.start <= first
+
+
+def test_failures_have_their_reasons():
+    tables = air.make_tables()
+    settings = timing.TimingSettings()
+
+    # Repeat LS1 without the sign flip
+    packet = air.transmit(tables, 1, lead=600, tail=1400)
+    period = packet.period
+    same = packet.samples.copy()
+    same[packet.ls1_start + period:packet.ls1_start + 2 * period] *= -1
+    samples = channel.quantize(same)[None, :]
+    decision = timing.fine_timing(samples, tables.long_coef, packet.ls1_start + 30, settings)
+    assert decision.reason == timing.REASON_POLARITY and not decision.ok
+
+    # Weaken LS2 to a quarter of its amplitude
+    weak = packet.samples.copy()
+    weak[packet.ls1_start + period:packet.ls1_start + 2 * period] *= 0.25
+    samples = channel.quantize(weak)[None, :]
+    decision = timing.fine_timing(samples, tables.long_coef, packet.ls1_start + 30, settings)
+    assert decision.reason == timing.REASON_WEAK
+
+    # Search nothing
+    empty = timing.TimingSettings(search_len=0)
+    samples = channel.quantize(packet.samples)[None, :]
+    decision = timing.fine_timing(samples, tables.long_coef, packet.ls1_start + 30, empty)
+    assert decision.reason == timing.REASON_NO_PATH and decision.theta1 == packet.ls1_start + 30 - 32
+
+    # Open late
+    decision = timing.fine_timing(samples, tables.long_coef, packet.ls1_start + 30, settings, late=True)
+    assert decision.reason == timing.REASON_LATE
+
+
+def test_antennas_add_their_energy():
+    tables = air.make_tables()
+    packet = air.transmit(tables, 1, lead=600, tail=1400)
+    one, _ = clean_capture(packet, [1.0])
+    two = np.vstack([one, one])
+    settings = timing.TimingSettings()
+    single = timing.fine_timing(one, tables.long_coef, packet.ls1_start + 30, settings)
+    double = timing.fine_timing(two, tables.long_coef, packet.ls1_start + 30, settings)
+    assert double.lambda1 == 2 * single.lambda1
+    assert double.theta1 == single.theta1 and double.p1 == single.p1
