@@ -2,7 +2,7 @@
 
 SIM_RUN := $(PYTHON) tools/sim.py --build $(BUILD)/sim
 
-ELAB_CMD = gatesyn lint --top ck_ofdm_rx --rules chip --no-latches --portable -f
+ELAB_CMD = gatesyn lint --top ck_ofdm_rx --rules chip --no-latches --portable $(foreach model,$(shell cat dv/lib/macros.f),--ours $(model)) -f
 
 # Slow-corner libraries for synthesis, cells first and macros last
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
