@@ -25,14 +25,14 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	@for build in $(BUILDS); do \
 	  echo "lint: verilator $$build"; \
-	  verilator --lint-only -Wall --top-module $(TOP) -f rtl/$(TOP)_$$build.f rtl/lint_waivers.vlt || exit 1; \
+	  verilator --lint-only -Wall --top-module $(TOP) -f rtl/$(TOP)_$$build.f -f dv/lib/macros.f rtl/lint_waivers.vlt || exit 1; \
 	done
 
 # Lint every shipped build with slang
 lint-slang:
 	@for build in $(BUILDS); do \
 	  echo "lint: slang $$build"; \
-	  slang --top $(TOP) -Werror -f rtl/$(TOP)_$$build.f || exit 1; \
+	  slang --top $(TOP) -Werror -f rtl/$(TOP)_$$build.f -f dv/lib/macros.f || exit 1; \
 	done
 
 # Elaborate every shipped build with the synthesis tool's checks
