@@ -63,9 +63,10 @@ checks moves the state to run, and the next trigger will take the other
 packet bit.
 
 In run the sequencer counts the packet's symbols as they enter the input. The
-packet ends at ``R = start + (num_data + 2) * P``, moved by one sample for
-every slip the framer has accepted, where ``start`` is the first sample of the
-LS1 window. Two cycles after the input has delivered sample ``R - 1`` the
+packet ends at ``R = start + backoff + 512 + (num_data + 1) * P``, the first
+sample after the body of its last data symbol, moved by one sample for every
+slip the framer has accepted, where ``start`` is the first sample of the LS1
+window. Two cycles after the input has delivered sample ``R - 1`` the
 sequencer strobes ``rearm`` and ``agc_release``, counts the packet, and
 returns to search. The detector can therefore trigger on a packet that
 follows directly, while the framer is still issuing the last windows of the

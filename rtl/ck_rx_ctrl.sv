@@ -169,7 +169,7 @@ module ck_rx_ctrl
       bound_q <= '0;
       left_q  <= '0;
     end else if (dec_pass) begin
-      bound_q <= dec_start_sidx + cur_period;
+      bound_q <= dec_start_sidx + SIDX_W'(FFT_N) + SIDX_W'(ctx_slots[cur_pkt].timing.backoff);
       left_q  <= LEFT_W'(ctx_slots[cur_pkt].num_data) + LEFT_W'(1'b1);
     end else if (run_step && !run_end) begin
       bound_q <= bound_q + cur_period + slip_delta;

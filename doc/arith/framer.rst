@@ -192,9 +192,11 @@ Re-arm index
    In run, the sequencer tracks the input stream ``smp_valid``,
    ``smp_pidx``. It re-arms the detector when the last sample of the packet
    has entered, which is sample ``R - 1`` with ``R = dec_start_sidx +
-   (num_data + 2) * P + n_late - n_early``. Because a packet can be longer
-   than the index space, ``R`` is reached by stepping a bound from
-   ``dec_start_sidx + P`` one period at a time, ``num_data + 1`` times, each
+   backoff + 512 + (num_data + 1) * P + n_late - n_early``, the first sample
+   after the body of the last data symbol (``backoff`` from the packet's
+   context). Because a packet can be longer than the index space, ``R`` is
+   reached by stepping a bound from ``dec_start_sidx + backoff + 512`` one
+   period at a time, ``num_data + 1`` times, each
    step taken in a cycle in which the input has passed the bound. The input
    has passed a bound ``b`` in cycle ``u`` when ``2 * (m + 1) - b`` is not
    negative for the pair ``m`` of the latest sample cycle before ``u``.

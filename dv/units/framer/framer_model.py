@@ -63,6 +63,7 @@ class Context:
     cp_long: int = 0
     num_data: int = 0
     ant_mask: int = 0
+    timing_backoff: int = 0
 
 
 @dataclass
@@ -310,7 +311,7 @@ class Model:
 
         # Packet end bound
         if dec_pass:
-            self.bound = (inputs.dec_start + cur_period) % SIDX_MOD
+            self.bound = (inputs.dec_start + 512 + self.slots[self.cur_pkt].timing_backoff) % SIDX_MOD
             self.left = self.slots[self.cur_pkt].num_data + 1
         elif run_step and not run_end:
             self.bound = (self.bound + cur_period + slip_delta) % SIDX_MOD

@@ -135,8 +135,9 @@ def random_valid(length, seed, density=0.6):
     return [int(rng.random() < density) for _ in range(length)]
 
 
-def packet_end(start, cp_long, num_data, slips=0):
-    return start + (num_data + 2) * fm.period(cp_long) + slips
+def packet_end(start, cp_long, num_data, slips=0, backoff=0):
+    """First sample after the last data symbol's body, the testbench's back-off being 0."""
+    return start + backoff + 512 + (num_data + 1) * fm.period(cp_long) + slips
 
 
 def decode_sample(word):
