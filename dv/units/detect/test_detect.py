@@ -1,0 +1,437 @@
+"""Packet detector tests against the bit-exact model and floating-point truth."""
+
+import os
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge, Timer
+
+import detect_model as model
+from ck_model import air, channel
+from ck_model.seeds import named_rng
+
+NUM_ANT = int(os.environ.get("CK_NUM_ANT", "1"))
+RESET_CYCLES = 4
+COEF_AT = 66
+PAIR_W = 48
+DATA_AT = COEF_AT + 256
+EVENT_LATENCY = 22
+ACQ_LATENCY = 44
+SAMPLE_RATE = air.SAMPLE_RATE
+SPACING = air.SUBCARRIER_SPACING
+TABLES = air.make_tables()
+SETTINGS = model.Settings()
+
+
+class Stream:
+    """Antenna samples with the cycles that carry them and the control levels."""
+
+    def __init__(self, settings=SETTINGS, coef=TABLES.short_coef):
+        self.settings = settings
+        self.coef = np.asarray(coef)
+        self.samples = np.zeros((NUM_ANT, 0), complex)
+        self.rearm_samples = set()
+        self.disarmed = []
+
+    def append(self, samples):
+        samples = np.atleast_2d(samples)
+        if len(samples) == 1 and NUM_ANT > 1:
+            samples = np.repeat(samples, NUM_ANT, axis=0)
+        self.samples = np.concatenate([self.samples, samples[:NUM_ANT]], axis=1)
+
+    def noise(self, count, rms, rng):
+        values = rms / np.sqrt(2) * (rng.standard_normal((NUM_ANT, count))
+                                     + 1j * rng.standard_normal((NUM_ANT, count)))
+        self.append(channel.quantize(values))
+
+    def rearm_here(self):
+        n = self.samples.shape[1]
+        self.rearm_samples.add(n + n % 2)
+
+    def disarm(self, first, last):
+        self.disarmed.append((first - first % 2, last - last % 2))
+
+    def arm_levels(self):
+        levels = np.ones(self.length, dtype=bool)
+        for first, last in self.disarmed:
+            levels[first:last] = False
+        return levels
+
+    @property
+    def length(self):
+        return self.samples.shape[1] - self.samples.shape[1] % 2
+
+
+def pack(stream, gaps=None, reset_pair=None):
+    """Stimulus words, one per cycle, and the cycle that carries each pair."""
+    settings = stream.settings
+    header = (settings.plateau_frac << 19) | (settings.plateau_hold << 27) | (settings.acc_len << 35)
+    header |= (settings.confirm_frac << 46) | (settings.fall_timeout << 54)
+    coef = 0
+    for k in range(64):
+        for c in range(2):
+            coef |= int(stream.coef[k, c]) << (k * 4 + c * 2)
+    header |= coef << COEF_AT
+    re = np.real(stream.samples).astype(np.int64) & 0xFFF
+    im = np.imag(stream.samples).astype(np.int64) & 0xFFF
+    lines = [format(header, "x")] * RESET_CYCLES
+    pair_cycle = []
+    rearm_pairs = {n // 2 for n in stream.rearm_samples}
+    arm_levels = stream.arm_levels()
+    rng = np.random.default_rng(5)
+    pair = 0
+    cycle = 0
+    reset_cycle = None
+    while pair < stream.length // 2:
+        word = header | 1 | (1 << 17)
+        if pair == reset_pair and reset_cycle is None:
+            reset_cycle = cycle
+            lines += [format(header, "x")] * RESET_CYCLES
+            cycle += RESET_CYCLES
+        if gaps and rng.random() < gaps:
+            lines.append(format(word, "x"))
+            cycle += 1
+            continue
+        word |= 2 | (pair << 2)
+        if not arm_levels[2 * pair]:
+            word &= ~(1 << 17)
+        if pair in rearm_pairs:
+            word |= 1 << 18
+        for a in range(NUM_ANT):
+            for j in range(2):
+                n = 2 * pair + j
+                word |= (int(re[a, n]) | (int(im[a, n]) << 12)) << (DATA_AT + a * PAIR_W + j * 24)
+        lines.append(format(word, "x"))
+        pair_cycle.append(cycle)
+        pair += 1
+        cycle += 1
+    for _ in range(ACQ_LATENCY + 8):
+        lines.append(format(header | 1 | (1 << 17), "x"))
+    return lines, pair_cycle, reset_cycle
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def rtl_events(lines):
+    events = []
+    for index, line in enumerate(lines[RESET_CYCLES:]):
+        flags = line[-2:].lower()
+        assert "x" not in flags, f"unknown strobe in cycle {index}: {line}"
+        flags = int(flags, 16)
+        if not flags:
+            continue
+        assert "x" not in line.lower(), f"unknown event field in cycle {index}: {line}"
+        word = int(line, 16)
+        angle = signed(word >> 8, 16)
+        incr = signed(word >> 24, 32)
+        trig = (word >> 56) & 0xFFFF
+        fall = (word >> 72) & 0xFFFF
+        if flags & 1:
+            events.append((index, "trigger", trig))
+        if flags & 2:
+            assert flags & 4, f"false_trig without agc_release in cycle {index}"
+            events.append((index, "false", None))
+        if flags & 4 and not flags & 2:
+            raise AssertionError(f"agc_release without false_trig in cycle {index}")
+        if flags & 8:
+            events.append((index, "acq", (angle, incr)))
+        if flags & 16:
+            events.append((index, "fall", fall))
+    return events
+
+
+def expected_events(trace, pair_cycle):
+    events = []
+    for event in trace.events:
+        cycle = pair_cycle[event.sidx // 2]
+        if event.kind == "trigger":
+            events.append((cycle + EVENT_LATENCY, "trigger", event.sidx))
+        elif event.kind == "false":
+            events.append((cycle + EVENT_LATENCY, "false", None))
+        elif event.kind == "acq":
+            events.append((cycle + ACQ_LATENCY, "acq", event.value[:2]))
+        elif event.kind == "fall":
+            events.append((cycle + EVENT_LATENCY, "fall", event.value[0]))
+    return sorted(events, key=lambda e: (e[0], e[1]))
+
+
+async def play(dut, name, lines):
+    directory = Path(os.environ["CK_BUILD_DIR"])
+    (directory / "detect.in").write_text("\n".join(lines) + "\n")
+    dut._log.info("%s: %d cycles", name, len(lines))
+    dut.start.value = 0
+    await Timer(1, "ns")
+    dut.start.value = 1
+    await RisingEdge(dut.done)
+    dut.start.value = 0
+    out = (directory / "detect.out").read_text().split()
+    (directory / f"detect_{name.replace(' ', '_')}.out").write_text("\n".join(out) + "\n")
+    return out
+
+
+def model_events(stream, first, last, pair_cycle):
+    """Model events of samples first to last (a fresh start at first), as output cycles."""
+    samples = stream.samples[:, first:last]
+    rearm = {n - first for n in stream.rearm_samples if first <= n < last}
+    trace = model.run(np.real(samples).astype(np.int64), np.imag(samples).astype(np.int64),
+                      stream.coef, stream.settings, arm=stream.arm_levels()[first:last], rearm=rearm)
+    for event in trace.events:
+        event.sidx = (event.sidx + first) % (1 << 16)
+        if event.kind == "fall":
+            event.value = ((event.value[0] + first) % (1 << 16),)
+    return trace, expected_events(trace, pair_cycle)
+
+
+def check_decisions(name, out, trace):
+    """Compare the per-sample plateau and confirm decisions with the model."""
+    pair = 0
+    for cycle, line in enumerate(out[RESET_CYCLES:]):
+        control = line[-24].lower()
+        assert control != "x", f"{name}: decision valid unknown in cycle {cycle}"
+        if not int(control, 16) & 1:
+            continue
+        decisions = int(line[-23], 16)
+        for j in range(2):
+            n = 2 * pair + j
+            plateau = bool(decisions >> j & 1)
+            confirm = bool(decisions >> (2 + j) & 1)
+            assert plateau == bool(trace.plateau[n]), f"{name}: plateau of sample {n} differs"
+            assert confirm == bool(trace.confirm[n]), f"{name}: confirm of sample {n} differs"
+        pair += 1
+    assert 2 * pair == len(trace.plateau), f"{name}: {pair} decision pairs for {len(trace.plateau)} samples"
+    return int(np.sum(trace.plateau)), int(np.sum(trace.confirm))
+
+
+async def run_stream(dut, name, stream, gaps=None):
+    lines, pair_cycle, _ = pack(stream, gaps)
+    dut._log.info("%s: %d samples", name, stream.length)
+    out = await play(dut, name, lines)
+    trace, expected = model_events(stream, 0, stream.length, pair_cycle)
+    plateaus, confirms = check_decisions(name, out, trace)
+    dut._log.info("%s: %d plateau and %d confirm decisions bit-exact over %d samples", name,
+                  plateaus, confirms, stream.length)
+    got = sorted(rtl_events(out), key=lambda e: (e[0], e[1]))
+    for event in got[:12]:
+        dut._log.info("%s: cycle %d %s %s", name, event[0], event[1], event[2])
+    assert got == expected, f"{name}: events differ\n got      {got}\n expected {expected}"
+    dut._log.info("%s: %d events bit-exact", name, len(got))
+    return trace
+
+
+def offset_of(incr):
+    return -incr / 2 ** 32 * SAMPLE_RATE
+
+
+def packet_samples(offset_hz, snr_db, index, lead, tail, gain=1.0, num_data=1):
+    packet = air.transmit(TABLES, num_data, lead=lead, tail=tail, packet=index)
+    capture = channel.receive(packet, num_ant=NUM_ANT, snr_db=snr_db, offset_hz=offset_hz,
+                              index=index, gain=gain)
+    return packet, capture.samples
+
+
+def acquisitions(trace):
+    return [e for e in trace.events if e.kind == "acq"]
+
+
+@cocotb.test()
+async def packet_in_noise(dut):
+    """A preamble at 10 dB with a 3.1 MHz offset is found, estimated and its plateau fall reported."""
+    stream = Stream()
+    packet, samples = packet_samples(3.1e6, 10.0, 1, lead=700, tail=200)
+    stream.append(samples)
+    trace = await run_stream(dut, "packet in noise", stream)
+    kinds = [e.kind for e in trace.events]
+    assert kinds == ["trigger", "acq", "fall"], f"packet in noise: events {kinds}"
+    estimate = offset_of(acquisitions(trace)[0].value[1])
+    error = estimate - 3.1e6
+    dut._log.info("packet in noise: estimate %.1f kHz, error %.1f kHz", estimate / 1e3, error / 1e3)
+    assert abs(error) < 3 * 0.02 * SPACING, f"packet in noise: frequency error {error:.0f} Hz"
+    fall = [e for e in trace.events if e.kind == "fall"][0].value[0]
+    short_end = packet.ls1_start
+    dut._log.info("packet in noise: fall at %d, short section ends at %d", fall, short_end)
+    assert short_end <= fall <= short_end + 64, "packet in noise: fall outside the first prefix"
+
+
+@cocotb.test()
+async def false_triggers_then_packet(dut):
+    """A tone fails the confirm, a cut preamble loses its plateau, then a packet is acquired."""
+    rng = named_rng("detect/false", 0)
+    stream = Stream()
+    noise_rms = air.DEFAULT_RMS * 10 ** (-10 / 20)
+    stream.noise(400, noise_rms, rng)
+
+    # Add a tone burst
+    n = np.arange(1400)
+    tone = air.DEFAULT_RMS * np.exp(2j * np.pi * 0.0137 * n)
+    tone += noise_rms / np.sqrt(2) * (rng.standard_normal(len(n)) + 1j * rng.standard_normal(len(n)))
+    stream.append(channel.quantize(tone))
+    stream.noise(300, noise_rms, rng)
+
+    # Add a preamble cut after 300 samples
+    cut, cut_samples = packet_samples(-2.0e6, 10.0, 2, lead=0, tail=0)
+    stream.append(cut_samples[:, :300])
+    stream.noise(400, noise_rms, rng)
+
+    # Add a whole packet
+    _, samples = packet_samples(-2.0e6, 10.0, 3, lead=0, tail=200)
+    stream.append(samples)
+    trace = await run_stream(dut, "false then packet", stream, gaps=0.1)
+    kinds = [e.kind for e in trace.events]
+    dut._log.info("false then packet: model events %s", kinds)
+    assert kinds.count("false") >= 2, "false then packet: fewer than two false triggers"
+    assert kinds[-3:] == ["trigger", "acq", "fall"], "false then packet: packet not acquired last"
+    estimate = offset_of(acquisitions(trace)[-1].value[1])
+    dut._log.info("false then packet: estimate %.1f kHz", estimate / 1e3)
+    assert abs(estimate + 2.0e6) < 3 * 0.02 * SPACING, "false then packet: frequency error"
+
+
+@cocotb.test()
+async def offset_at_wrap_edge(dut):
+    """Offsets of plus and minus 8.98 MHz complete without a hang; the estimates are reported."""
+    rng = named_rng("detect/wrap", 0)
+    stream = Stream()
+    noise_rms = air.DEFAULT_RMS * 10 ** (-10 / 20)
+    for index, offset in enumerate((8.98e6, -8.98e6)):
+        stream.noise(300, noise_rms, rng)
+        if index:
+            stream.rearm_here()
+        _, samples = packet_samples(offset, 10.0, 10 + index, lead=0, tail=0)
+        stream.append(samples)
+    stream.noise(300, noise_rms, rng)
+    trace = await run_stream(dut, "wrap edge", stream)
+    kinds = [e.kind for e in trace.events]
+    assert kinds == ["trigger", "acq", "fall"] * 2, f"wrap edge: events {kinds}"
+    for offset, event in zip((8.98e6, -8.98e6), acquisitions(trace)):
+        estimate = offset_of(event.value[1])
+        wrapped = abs(estimate - offset) > SAMPLE_RATE / 128
+        dut._log.info("wrap edge: offset %.2f MHz estimated %.3f MHz (%s)", offset / 1e6,
+                      estimate / 1e6, "wrapped" if wrapped else "resolved")
+
+
+@cocotb.test()
+async def timeout_arm_and_rearm(dut):
+    """A short fall timeout abandons an acquired trigger, arm low drops one in flight, rearm outside done is ignored."""
+    rng = named_rng("detect/control", 0)
+    settings = model.Settings(fall_timeout=700)
+    stream = Stream(settings)
+    noise_rms = air.DEFAULT_RMS * 10 ** (-10 / 20)
+    stream.noise(300, noise_rms, rng)
+    _, samples = packet_samples(0.5e6, 10.0, 20, lead=0, tail=0)
+    start = stream.samples.shape[1]
+    stream.append(samples)
+    stream.rearm_samples.add(start + 400)
+
+    # Drop the arm level during the second packet's accumulation
+    stream.noise(300, noise_rms, rng)
+    start = stream.samples.shape[1]
+    _, samples = packet_samples(0.5e6, 10.0, 21, lead=0, tail=0)
+    stream.append(samples)
+    stream.disarm(start + 600, start + 700)
+    stream.noise(200, noise_rms, rng)
+    trace = await run_stream(dut, "control", stream)
+    kinds = [e.kind for e in trace.events]
+    dut._log.info("control: model events %s", kinds)
+    assert "false" in kinds[:4] and kinds[1] == "acq", "control: fall timeout not taken after acquisition"
+    assert "fall" not in kinds, "control: a fall was reported despite the timeout"
+    assert kinds.count("acq") == 1, "control: an acquisition survived the arm level going low"
+
+
+@cocotb.test()
+async def short_counts(dut):
+    """Hold, length and timeout of one to three samples, where both samples of a pair decide."""
+    rng = named_rng("detect/short", 0)
+    noise_rms = air.DEFAULT_RMS * 10 ** (-10 / 20)
+    for hold, length, timeout in ((1, 1, 1), (2, 2, 3), (1, 3, 2), (3, 1, 0), (1, 2, 4095), (2, 1, 4095)):
+        settings = model.Settings(plateau_frac=90, plateau_hold=hold, acc_len=length,
+                                  confirm_frac=0, fall_timeout=timeout)
+        stream = Stream(settings)
+        stream.noise(200, noise_rms, rng)
+        _, samples = packet_samples(0.7e6, 5.0, 40 + hold, lead=0, tail=0, num_data=0)
+        stream.append(samples[:, :1400])
+        for index in range(0, 1600, 150):
+            stream.rearm_samples.add(index)
+        stream.noise(200, noise_rms, rng)
+        name = f"counts {hold} {length} {timeout}"
+        trace = await run_stream(dut, name, stream)
+        kinds = [e.kind for e in trace.events]
+        dut._log.info("%s: %d triggers, %d false, %d acquisitions, %d falls", name,
+                      kinds.count("trigger"), kinds.count("false"), kinds.count("acq"),
+                      kinds.count("fall"))
+        if timeout < 100:
+            assert kinds.count("trigger") > 2, f"{name}: too few triggers to exercise the control"
+        else:
+            assert kinds[-1] == "fall", f"{name}: the packet's plateau fall was not reported"
+
+
+
+@cocotb.test()
+async def saturated_input(dut):
+    """A packet driven 12 dB into saturation is still acquired, bit-exact with the model."""
+    stream = Stream()
+    _, samples = packet_samples(1.0e6, 20.0, 4, lead=500, tail=200, gain=4.0)
+    full = np.mean((np.abs(samples.real) >= 2047) | (np.abs(samples.imag) >= 2047))
+    stream.append(samples)
+    trace = await run_stream(dut, "saturated", stream)
+    kinds = [e.kind for e in trace.events]
+    dut._log.info("saturated: %.1f%% of samples at full scale, events %s", 100 * full, kinds)
+    assert full > 0.05, "saturated: input not saturated"
+    assert kinds == ["trigger", "acq", "fall"], f"saturated: events {kinds}"
+    estimate = offset_of(acquisitions(trace)[0].value[1])
+    assert abs(estimate - 1.0e6) < 3 * 0.02 * SPACING, "saturated: frequency error"
+
+
+@cocotb.test()
+async def reset_during_accumulation(dut):
+    """A reset during an accumulation drops it; the detector starts empty and takes the next packet."""
+    rng = named_rng("detect/reset", 0)
+    stream = Stream()
+    noise_rms = air.DEFAULT_RMS * 10 ** (-10 / 20)
+    stream.noise(300, noise_rms, rng)
+    _, samples = packet_samples(1.5e6, 10.0, 30, lead=0, tail=0)
+    stream.append(samples[:, :700])
+    reset_sample = stream.samples.shape[1]
+    stream.noise(200, noise_rms, rng)
+    _, samples = packet_samples(-1.5e6, 10.0, 31, lead=0, tail=100)
+    stream.append(samples)
+    lines, pair_cycle, reset_cycle = pack(stream, reset_pair=reset_sample // 2)
+    out = await play(dut, "reset", lines)
+    _, before = model_events(stream, 0, reset_sample, pair_cycle)
+    trace, after = model_events(stream, reset_sample, stream.length, pair_cycle)
+    expected = [e for e in before if e[0] < reset_cycle] + after
+    got = sorted(rtl_events(out), key=lambda e: (e[0], e[1]))
+    for event in got:
+        dut._log.info("reset: cycle %d %s %s", *event)
+    assert got == expected, f"reset: events differ\n got      {got}\n expected {expected}"
+    kinds = [e[1] for e in got]
+    assert kinds[0] == "trigger" and kinds[-3:] == ["trigger", "acq", "fall"], f"reset: events {kinds}"
+    assert kinds.count("acq") == 1, "reset: the interrupted accumulation produced an estimate"
+
+
+@cocotb.test()
+async def coarse_frequency_target_in_model(dut):
+    """RMS residual of the coarse estimate at 10 dB and plus or minus 8 MHz, in the bit-exact model."""
+    limit = 0.02 * SPACING
+    for offset in (8.0e6, -8.0e6, 0.0):
+        errors = []
+        misses = 0
+        for index in range(40):
+            packet = air.transmit(TABLES, 0, lead=300, tail=100, packet=100 + index)
+            capture = channel.receive(packet, num_ant=NUM_ANT, snr_db=10.0, offset_hz=offset,
+                                      index=100 + index)
+            x = capture.samples
+            trace = model.run(np.real(x).astype(np.int64), np.imag(x).astype(np.int64),
+                              TABLES.short_coef, SETTINGS)
+            found = acquisitions(trace)
+            if not found:
+                misses += 1
+                continue
+            errors.append(offset_of(found[0].value[1]) - offset)
+        rms = float(np.sqrt(np.mean(np.square(errors))))
+        dut._log.info("model target: offset %.1f MHz, RMS residual %.1f kHz (limit %.1f), %d missed",
+                      offset / 1e6, rms / 1e3, limit / 1e3, misses)
+        assert misses == 0, f"model target: {misses} packets missed at {offset} Hz"
+        assert rms < limit, f"model target: RMS residual {rms:.0f} Hz at {offset} Hz"

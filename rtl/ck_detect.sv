@@ -1,0 +1,438 @@
+// Packet detector and coarse sync
+
+module ck_detect
+  import ck_pkg::*;
+  import ck_detect_pkg::*;
+#(
+    parameter ck_cfg_t CFG = CK_CFG_BUILD,
+    parameter type par_t = ck_det_par_t
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          smp_valid,
+    input  logic            [ PIDX_W-1:0] smp_pidx,
+    input  ck_sample_pair_t               smp_data   [CFG.num_ant],
+    input  logic                          arm,
+    input  logic                          rearm,
+    input  par_t                          par,
+    input  ck_short_coef_t                short_coef,
+    output logic                          agc_freeze,
+    output logic            [ SIDX_W-1:0] trig_sidx,
+    output logic                          false_trig,
+    output logic                          agc_release,
+    output logic                          acq_valid,
+    output logic signed     [ANGLE_W-1:0] acq_angle,
+    output logic signed     [  NCO_W-1:0] acq_incr,
+    output logic                          fall_valid,
+    output logic            [ SIDX_W-1:0] fall_sidx
+);
+
+  localparam int unsigned NUM_ANT = CFG.num_ant;
+  localparam int unsigned RUN_W = 8;
+  localparam int unsigned SINCE_W = 12;
+  localparam int unsigned PAIR_SUM_W = DET_TERM_W + 1;
+  localparam int unsigned CORDIC_LATENCY = DET_CORDIC_ITER + CORDIC_EXTRA_LATENCY;
+
+  // Cycles after the pair was presented on smp_*
+  localparam int unsigned CTRL_STAGE = DET_DECISION_STAGE;
+  localparam int unsigned TERM_STAGE = CTRL_STAGE + 2;
+  localparam int unsigned SUM_STAGE = TERM_STAGE + 1;
+  localparam int unsigned ACC_STAGE = SUM_STAGE + 2;
+  localparam int unsigned ACC_LO_W = DET_ACC_W / 2;
+  localparam int unsigned ACC_HI_W = DET_ACC_W - ACC_LO_W;
+  localparam int unsigned ANGLE_STAGE = ACC_STAGE + CORDIC_LATENCY;
+
+  // Input stage and history
+  logic in_valid_q;
+  logic [PIDX_W-1:0] in_pidx_q;
+  ck_sample_pair_t in_data_q[NUM_ANT];
+  ck_sample_t history_q[NUM_ANT][DET_LAG];
+  det_triple_t in_triple_q[NUM_ANT][2];
+  det_triple_t triple_q[NUM_ANT][DET_LAG];
+  det_triple_t window_triple[NUM_ANT][DET_LAG+2];
+  ck_sample_pair_t lag_pair[NUM_ANT];
+  ck_sample_t window[NUM_ANT][DET_LAG+2];
+  par_t par_q;
+
+  // Decisions from the two paths
+  logic [DET_RW_W-1:0] window_energy[2];
+  logic plat_valid;
+  logic [1:0] plat;
+  logic [1:0] conf;
+  logic signed [DET_P_W-1:0] plat_p_re[2];
+  logic signed [DET_P_W-1:0] plat_p_im[2];
+  logic [DET_SHIFT_W-1:0] plat_shift[2];
+  logic [PIDX_W-1:0] pidx_pipe_q[CTRL_STAGE-1];
+  logic [CTRL_STAGE-1:0] arm_pipe_q;
+  logic [CTRL_STAGE-1:0] rearm_pipe_q;
+
+  // Control
+  logic [1:0] trigger;
+  logic [1:0] abandon;
+  logic [1:0] add;
+  logic [1:0] acc_end;
+  logic [1:0] fall;
+  logic [DET_SHIFT_W-1:0] ctrl_shift[2];
+  logic [SIDX_W-1:0] fall_start;
+  logic ctrl_idle;
+  logic arm_now;
+  logic rearm_now;
+  logic trigger_q;
+  logic trigger_second_q;
+  logic abandon_q;
+  logic fall_q;
+  logic [PIDX_W-1:0] event_pidx_q;
+  logic [RUN_W-1:0] hold_setting;
+  logic [SINCE_W-1:0] length_setting;
+
+  // Accumulation
+  logic [1:0] include_q;
+  logic clear_q;
+  logic [ACC_STAGE-1:CTRL_STAGE+1] end_q;
+  logic signed [DET_P_W-1:0] acc_p_re_q[2];
+  logic signed [DET_P_W-1:0] acc_p_im_q[2];
+  logic [DET_SHIFT_W-1:0] acc_shift_q[2];
+  logic signed [DET_TERM_W-1:0] term_re_q[2];
+  logic signed [DET_TERM_W-1:0] term_im_q[2];
+  logic clear_d_q;
+  logic signed [PAIR_SUM_W-1:0] pair_re_q;
+  logic signed [PAIR_SUM_W-1:0] pair_im_q;
+  logic clear_d2_q;
+  logic signed [DET_ACC_W-1:0] pair_wide[2];
+  logic [ACC_LO_W-1:0] acc_lo_q[2];
+  logic [ACC_LO_W-1:0] acc_lo_d_q[2];
+  logic acc_carry_q[2];
+  logic [ACC_HI_W-1:0] pair_hi_q[2];
+  logic [ACC_HI_W-1:0] acc_hi_q[2];
+  logic signed [DET_ACC_W-1:0] acc_total[2];
+  logic clear_d3_q;
+  logic [ANGLE_STAGE:ACC_STAGE] angle_valid_q;
+  logic signed [ANGLE_W-1:0] angle;
+  logic signed [DET_CORDIC_IN_W+1:0] magnitude;
+
+  // Shift right and saturate one accumulation term
+  function automatic logic signed [DET_TERM_W-1:0] acc_term(input logic signed [DET_P_W-1:0] value,
+                                                            input logic [DET_SHIFT_W-1:0] shift);
+    logic signed [DET_P_W-1:0] shifted;
+    shifted = value >>> shift;
+    if (shifted > DET_P_W'(2 ** (DET_TERM_W - 1) - 1)) begin
+      return DET_TERM_W'(2 ** (DET_TERM_W - 1) - 1);
+    end
+    if (shifted < -DET_P_W'(2 ** (DET_TERM_W - 1))) begin
+      return DET_TERM_W'(-(2 ** (DET_TERM_W - 1)));
+    end
+    return DET_TERM_W'(shifted);
+  endfunction
+
+  // Three times a sample component
+  function automatic logic signed [DET_TRIPLE_W-1:0] triple(input logic signed [SAMPLE_W-1:0] x);
+    return DET_TRIPLE_W'(x) + (DET_TRIPLE_W'(x) <<< 1);
+  endfunction
+
+  // Register the input pair and the settings
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= smp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_pidx_q <= smp_pidx;
+    in_data_q <= smp_data;
+    par_q <= par;
+  end
+
+  // Triple every incoming sample for the confirm correlator
+  always_ff @(posedge clk) begin
+    for (int unsigned a = 0; a < NUM_ANT; a++) begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        in_triple_q[a][j].re <= triple(smp_data[a][j].re);
+        in_triple_q[a][j].im <= triple(smp_data[a][j].im);
+      end
+    end
+  end
+
+  // Keep the last 64 samples of every antenna
+  // The history is reset because the running sums must start from an empty window.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= '{default: '0};
+      triple_q  <= '{default: '0};
+    end else if (in_valid_q) begin
+      for (int unsigned a = 0; a < NUM_ANT; a++) begin
+        for (int unsigned i = 0; i + 2 < DET_LAG; i++) begin
+          history_q[a][i] <= history_q[a][i+2];
+          triple_q[a][i]  <= triple_q[a][i+2];
+        end
+        history_q[a][DET_LAG-2] <= in_data_q[a][0];
+        history_q[a][DET_LAG-1] <= in_data_q[a][1];
+        triple_q[a][DET_LAG-2]  <= in_triple_q[a][0];
+        triple_q[a][DET_LAG-1]  <= in_triple_q[a][1];
+      end
+    end
+  end
+
+  for (genvar a = 0; a < NUM_ANT; a++) begin : g_window
+    assign lag_pair[a][0] = history_q[a][0];
+    assign lag_pair[a][1] = history_q[a][1];
+    for (genvar i = 0; i < DET_LAG; i++) begin : g_history
+      assign window[a][i] = history_q[a][i];
+      assign window_triple[a][i] = triple_q[a][i];
+    end
+    assign window[a][DET_LAG] = in_data_q[a][0];
+    assign window[a][DET_LAG+1] = in_data_q[a][1];
+    assign window_triple[a][DET_LAG] = in_triple_q[a][0];
+    assign window_triple[a][DET_LAG+1] = in_triple_q[a][1];
+  end
+
+  // Correlate at lag 64 and decide the plateau
+  ck_detect_plateau #(
+      .CFG(CFG)
+  ) u_plateau (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (in_valid_q),
+      .in_data      (in_data_q),
+      .in_lag       (lag_pair),
+      .plateau_frac (par_q.plateau_frac),
+      .window_energy(window_energy),
+      .plat_valid   (plat_valid),
+      .plat         (plat),
+      .plat_p_re    (plat_p_re),
+      .plat_p_im    (plat_p_im),
+      .plat_shift   (plat_shift)
+  );
+
+  // Correlate against the short sequence
+  ck_detect_confirm #(
+      .CFG(CFG)
+  ) u_confirm (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (in_valid_q),
+      .window       (window),
+      .window_triple(window_triple),
+      .window_energy(window_energy),
+      .short_coef   (short_coef),
+      .confirm_frac (par_q.confirm_frac),
+      .conf         (conf)
+  );
+
+  // Delay the pair index, arm and rearm to the control stage
+  always_ff @(posedge clk) begin
+    pidx_pipe_q[0] <= in_pidx_q;
+    for (int unsigned i = 1; i < CTRL_STAGE - 1; i++) begin
+      pidx_pipe_q[i] <= pidx_pipe_q[i-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_pipe_q   <= '0;
+      rearm_pipe_q <= '0;
+    end else begin
+      arm_pipe_q   <= {arm_pipe_q[CTRL_STAGE-2:0], arm};
+      rearm_pipe_q <= {rearm_pipe_q[CTRL_STAGE-2:0], rearm};
+    end
+  end
+
+  assign arm_now = arm_pipe_q[CTRL_STAGE-1];
+  assign rearm_now = rearm_pipe_q[CTRL_STAGE-1];
+
+  // Raise zero hold and length to one
+  assign hold_setting = par_q.plateau_hold == '0 ? RUN_W'(1) : par_q.plateau_hold;
+  assign length_setting = par_q.acc_len == '0 ? SINCE_W'(1) : SINCE_W'(par_q.acc_len);
+
+  // Run the control over both samples of the pair
+  ck_detect_ctrl #(
+      .RUN_W  (RUN_W),
+      .COUNT_W(SINCE_W)
+  ) u_ctrl (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pair_valid(plat_valid),
+      .plat      (plat),
+      .conf      (conf),
+      .shift     (plat_shift),
+      .pidx      (pidx_pipe_q[CTRL_STAGE-2]),
+      .arm_now   (arm_now),
+      .rearm_now (rearm_now),
+      .hold      (hold_setting),
+      .length    (length_setting),
+      .timeout   (par_q.fall_timeout),
+      .trigger   (trigger),
+      .abandon   (abandon),
+      .add       (add),
+      .acc_end   (acc_end),
+      .fall      (fall),
+      .acc_shift (ctrl_shift),
+      .fall_start(fall_start),
+      .idle      (ctrl_idle)
+  );
+
+  // Register the events, then emit the strobes from registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trigger_q <= 1'b0;
+      trigger_second_q <= 1'b0;
+      abandon_q <= 1'b0;
+      fall_q <= 1'b0;
+      agc_freeze <= 1'b0;
+      false_trig <= 1'b0;
+      agc_release <= 1'b0;
+      fall_valid <= 1'b0;
+      trig_sidx <= '0;
+      fall_sidx <= '0;
+    end else begin
+      trigger_q <= |trigger;
+      trigger_second_q <= trigger[1];
+      abandon_q <= |abandon;
+      fall_q <= |fall;
+      agc_freeze <= trigger_q;
+      false_trig <= abandon_q;
+      agc_release <= abandon_q;
+      fall_valid <= fall_q;
+      if (trigger_q) begin
+        trig_sidx <= {event_pidx_q, trigger_second_q};
+      end
+      if (fall_q) begin
+        fall_sidx <= fall_start;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_pidx_q <= pidx_pipe_q[CTRL_STAGE-2];
+  end
+
+  // Collect the accumulation terms
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      include_q <= '0;
+      clear_q <= 1'b0;
+      end_q <= '0;
+      clear_d_q <= 1'b0;
+      clear_d2_q <= 1'b0;
+      clear_d3_q <= 1'b0;
+    end else begin
+      include_q <= add;
+      clear_q <= |trigger;
+      end_q <= {end_q[ACC_STAGE-2:CTRL_STAGE+1], |acc_end};
+      clear_d_q <= clear_q;
+      clear_d2_q <= clear_d_q;
+      clear_d3_q <= clear_d2_q;
+      if (!arm_now) begin
+        end_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    acc_p_re_q  <= plat_p_re;
+    acc_p_im_q  <= plat_p_im;
+    acc_shift_q <= ctrl_shift;
+  end
+
+  // Shift, saturate and mask the terms
+  always_ff @(posedge clk) begin
+    for (int unsigned j = 0; j < 2; j++) begin
+      term_re_q[j] <= include_q[j] ? acc_term(acc_p_re_q[j], acc_shift_q[j]) : DET_TERM_W'(0);
+      term_im_q[j] <= include_q[j] ? acc_term(acc_p_im_q[j], acc_shift_q[j]) : DET_TERM_W'(0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pair_re_q <= PAIR_SUM_W'(term_re_q[0]) + PAIR_SUM_W'(term_re_q[1]);
+    pair_im_q <= PAIR_SUM_W'(term_im_q[0]) + PAIR_SUM_W'(term_im_q[1]);
+  end
+
+  // Accumulate the correlation in two halves, the upper half one cycle behind
+  assign pair_wide[0] = DET_ACC_W'(pair_re_q);
+  assign pair_wide[1] = DET_ACC_W'(pair_im_q);
+
+  for (genvar c = 0; c < 2; c++) begin : g_acc
+    logic [ACC_LO_W:0] lo_next;
+
+    assign lo_next = {1'b0, clear_d2_q ? '0 : acc_lo_q[c]} + {1'b0, pair_wide[c][ACC_LO_W-1:0]};
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acc_lo_q[c] <= '0;
+        acc_carry_q[c] <= 1'b0;
+        acc_hi_q[c] <= '0;
+      end else begin
+        acc_lo_q[c] <= lo_next[ACC_LO_W-1:0];
+        acc_carry_q[c] <= lo_next[ACC_LO_W];
+        acc_hi_q[c] <= (clear_d3_q ? '0 : acc_hi_q[c]) + pair_hi_q[c] + ACC_HI_W'(acc_carry_q[c]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      pair_hi_q[c]  <= pair_wide[c][DET_ACC_W-1:ACC_LO_W];
+      acc_lo_d_q[c] <= acc_lo_q[c];
+    end
+
+    assign acc_total[c] = $signed({acc_hi_q[c], acc_lo_d_q[c]});
+  end
+
+  // Take the angle of the sum
+  ck_cordic_vec #(
+      .IN_W(DET_CORDIC_IN_W),
+      .ITER(DET_CORDIC_ITER)
+  ) u_cordic (
+      .clk      (clk),
+      .in_x     (DET_CORDIC_IN_W'(acc_total[0] >>> DET_CORDIC_SHIFT)),
+      .in_y     (DET_CORDIC_IN_W'(acc_total[1] >>> DET_CORDIC_SHIFT)),
+      .out_angle(angle),
+      .out_mag  (magnitude)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      angle_valid_q <= '0;
+    end else if (!arm_now) begin
+      angle_valid_q <= '0;
+    end else begin
+      angle_valid_q <= {angle_valid_q[ANGLE_STAGE-1:ACC_STAGE], end_q[ACC_STAGE-1]};
+    end
+  end
+
+  // Turn the angle into the derotation step
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_valid <= 1'b0;
+    end else begin
+      acq_valid <= angle_valid_q[ANGLE_STAGE] && arm_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    acq_angle <= angle;
+    acq_incr  <= -(NCO_W'(angle) <<< DET_INCR_SHIFT);
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  property p_release_with_false;
+    @(posedge clk) disable iff (!rst_n) false_trig == agc_release;
+  endproperty
+  assert property (p_release_with_false)
+  else $error("ck_detect: false_trig and agc_release differ");
+
+  property p_no_events_idle;
+    @(posedge clk) disable iff (!rst_n) ctrl_idle && !arm_now |-> ##2 !agc_freeze && !fall_valid;
+  endproperty
+  assert property (p_no_events_idle)
+  else $error("ck_detect: event while idle");
+
+  property p_cordic_magnitude_positive;
+    @(posedge clk) disable iff (!rst_n) angle_valid_q[ANGLE_STAGE] |-> !magnitude[DET_CORDIC_IN_W+1];
+  endproperty
+  assert property (p_cordic_magnitude_positive)
+  else $error("ck_detect: negative CORDIC magnitude");
+
+`endif
+
+endmodule

@@ -1,0 +1,137 @@
+// Antenna input stage
+
+module ck_input
+  import ck_pkg::*;
+#(
+    parameter ck_cfg_t CFG = CK_CFG_BUILD
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              enable,
+    input  logic            [CFG.num_ant-1:0] ant_mask,
+    input  logic            [CFG.num_ant-1:0] ant_valid,
+    input  ck_sample_pair_t                   ant_data      [CFG.num_ant],
+    output logic                              smp_valid,
+    output logic            [     PIDX_W-1:0] smp_pidx,
+    output ck_sample_pair_t                   smp_data      [CFG.num_ant],
+    output logic                              valid_mismatch,
+    output logic            [CFG.num_ant-1:0] sat_strobe
+);
+
+  localparam int unsigned NUM_ANT = CFG.num_ant;
+  localparam logic signed [SAMPLE_W-1:0] FULL_SCALE_LOW = -(2 ** (SAMPLE_W - 1));
+  localparam logic signed [SAMPLE_W-1:0] FULL_SCALE_HIGH = 2 ** (SAMPLE_W - 1) - 1;
+
+  logic enable_q;
+  logic [NUM_ANT-1:0] mask_q;
+  logic [NUM_ANT-1:0] valid_q;
+  ck_sample_pair_t data_q[NUM_ANT];
+
+  logic [NUM_ANT-1:0] enabled_valid;
+  logic any_enabled;
+  logic all_valid;
+  logic any_valid;
+  logic sample_cycle;
+  logic mismatch;
+  logic [NUM_ANT-1:0] at_full_scale;
+  logic [PIDX_W-1:0] pidx_q;
+
+  // Test one component against both full-scale codes
+  function automatic logic is_full_scale(input logic signed [SAMPLE_W-1:0] value);
+    return value == FULL_SCALE_LOW || value == FULL_SCALE_HIGH;
+  endfunction
+
+  // Register the ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+      mask_q   <= '0;
+      valid_q  <= '0;
+    end else begin
+      enable_q <= enable;
+      mask_q   <= ant_mask;
+      valid_q  <= ant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    data_q <= ant_data;
+  end
+
+  // Decide the sample cycle
+  assign enabled_valid = valid_q & mask_q;
+  assign any_enabled = |mask_q;
+  assign all_valid = enabled_valid == mask_q;
+  assign any_valid = |enabled_valid;
+  assign sample_cycle = enable_q && any_enabled && all_valid;
+  assign mismatch = enable_q && any_valid && !all_valid;
+
+  // Find full-scale samples per antenna
+  for (genvar a = 0; a < NUM_ANT; a++) begin : g_full_scale
+    assign at_full_scale[a] = is_full_scale(
+        data_q[a][0].re
+    ) || is_full_scale(
+        data_q[a][0].im
+    ) || is_full_scale(
+        data_q[a][1].re
+    ) || is_full_scale(
+        data_q[a][1].im
+    );
+  end
+
+  // Register the stream and strobes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      smp_valid <= 1'b0;
+      pidx_q <= '0;
+      valid_mismatch <= 1'b0;
+      sat_strobe <= '0;
+    end else begin
+      smp_valid <= sample_cycle;
+      valid_mismatch <= mismatch;
+      sat_strobe <= sample_cycle ? at_full_scale & mask_q : '0;
+      if (sample_cycle) begin
+        pidx_q <= pidx_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    smp_pidx <= pidx_q;
+  end
+
+  // Zero the masked antennas
+  for (genvar a = 0; a < NUM_ANT; a++) begin : g_data
+    always_ff @(posedge clk) begin
+      smp_data[a] <= mask_q[a] ? data_q[a] : ck_sample_pair_t'('0);
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  property p_no_sample_when_disabled;
+    @(posedge clk) disable iff (!rst_n) !enable_q |=> !smp_valid;
+  endproperty
+  assert property (p_no_sample_when_disabled)
+  else $error("ck_input: sample cycle while disabled");
+
+  property p_pidx_advances;
+    @(posedge clk) disable iff (!rst_n) smp_valid |-> pidx_q == smp_pidx + 1'b1;
+  endproperty
+  assert property (p_pidx_advances)
+  else $error("ck_input: pair counter did not advance after a sample cycle");
+
+  property p_mismatch_not_sample;
+    @(posedge clk) disable iff (!rst_n) valid_mismatch |-> !smp_valid;
+  endproperty
+  assert property (p_mismatch_not_sample)
+  else $error("ck_input: a valid disagreement was taken as a sample cycle");
+
+  property p_saturation_in_sample;
+    @(posedge clk) disable iff (!rst_n) |sat_strobe |-> smp_valid;
+  endproperty
+  assert property (p_saturation_in_sample)
+  else $error("ck_input: saturation strobe outside a sample cycle");
+`endif
+
+endmodule
