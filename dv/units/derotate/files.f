@@ -1,0 +1,8 @@
+rtl/ck_pkg.sv
+rtl/ck_mul.sv
+rtl/ck_cmul.sv
+rtl/ck_sine_rom.sv
+rtl/ck_sincos.sv
+rtl/ck_derotate.sv
+dv/units/derotate/ck_unit_port.sv
+dv/units/derotate/ck_derotate_tb.sv

@@ -1,0 +1,425 @@
+"""Derotator tests against the cycle model and a floating-point rotation."""
+
+import os
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge, Timer
+
+import derotate_model as model
+
+NUM_ANT = int(os.environ.get("CK_NUM_ANT", "1"))
+PAIR_W = 48
+DATA_AT = 158
+PIDX_W = 15
+VER_W = 4
+RESET_CYCLES = 4
+NCO_MOD = 1 << 32
+
+
+class Stream:
+    """Cycle-by-cycle stimulus with its model view."""
+
+    def __init__(self, seed, contexts):
+        self.rng = np.random.default_rng(seed)
+        self.contexts = contexts
+        self.cycles = []
+        self.pidx = 0
+        self.reset_cycles = set()
+
+    def idle(self, count, valid_rate=0.0, full_scale=False):
+        for _ in range(count):
+            cycle = model.Cycle()
+            if self.rng.random() < valid_rate:
+                cycle.smp_valid = True
+                cycle.pidx = self.pidx
+                self.pidx = (self.pidx + 1) % (1 << PIDX_W)
+                if full_scale:
+                    parts = self.rng.choice([-2048, 2047], size=(NUM_ANT, 2, 2))
+                else:
+                    parts = self.rng.integers(-2048, 2048, size=(NUM_ANT, 2, 2))
+                cycle.data = parts[..., 0] + 1j * parts[..., 1]
+            else:
+                cycle.data = np.zeros((NUM_ANT, 2), complex)
+            self.cycles.append(cycle)
+
+    @property
+    def now(self):
+        return len(self.cycles)
+
+    @property
+    def next_sidx(self):
+        return (2 * self.pidx) % (1 << 16)
+
+    def last(self):
+        return self.cycles[-1]
+
+
+def pack(cycle, rst_n):
+    word = int(rst_n)
+    word |= int(cycle.smp_valid) << 1
+    word |= (cycle.pidx & 0x7FFF) << 2
+    word |= int(cycle.acq_valid) << 17
+    word |= (cycle.acq_incr % NCO_MOD) << 18
+    word |= int(cycle.plan_valid) << 50
+    word |= (cycle.plan_start & 0xFFFF) << 51
+    word |= int(cycle.plan_pkt) << 67
+    word |= (int(cycle.corr_valid[0]) | (int(cycle.corr_valid[1]) << 1)) << 68
+    word |= int(cycle.corr_pkt[0]) << 70
+    word |= (cycle.corr_delta[0] % NCO_MOD) << 71
+    word |= int(cycle.corr_pkt[1]) << 103
+    word |= (cycle.corr_delta[1] % NCO_MOD) << 104
+    return word
+
+
+def pack_stream(stream):
+    lines = []
+    cp0, nd0 = stream.contexts[0]
+    cp1, nd1 = stream.contexts[1]
+    context = (cp0 | (nd0 << 1) | (cp1 << 11) | (nd1 << 12)) << 136
+    for index in range(RESET_CYCLES):
+        lines.append(format(context, "x"))
+    for index, cycle in enumerate(stream.cycles):
+        word = pack(cycle, index not in stream.reset_cycles) | context
+        for a in range(NUM_ANT):
+            for j in range(2):
+                sample = cycle.data[a, j]
+                re = int(sample.real) & 0xFFF
+                im = int(sample.imag) & 0xFFF
+                word |= (re | (im << 12)) << (DATA_AT + a * PAIR_W + j * 24)
+        lines.append(format(word, "x"))
+    return lines
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def unpack_output(lines):
+    pairs = []
+    for cycle, line in enumerate(lines):
+        if cycle < RESET_CYCLES:
+            continue
+        assert line[-1].lower() != "x", f"rot_valid unknown in cycle {cycle - RESET_CYCLES}"
+        if not int(line[-1], 16) & 1:
+            continue
+        assert "x" not in line.lower(), f"unknown output bits in cycle {cycle - RESET_CYCLES}: {line}"
+        word = int(line, 16)
+        pidx = (word >> 4) & 0x7FFF
+        data = np.zeros((NUM_ANT, 2), complex)
+        base = 4 + PIDX_W
+        for a in range(NUM_ANT):
+            for j in range(2):
+                field = word >> (base + a * PAIR_W + j * 24)
+                data[a, j] = complex(signed(field, 12), signed(field >> 12, 12))
+        ver_field = word >> (base + NUM_ANT * PAIR_W)
+        ver = (ver_field & 0xF, (ver_field >> VER_W) & 0xF)
+        pairs.append((cycle - RESET_CYCLES, pidx, data, ver))
+    return pairs
+
+
+async def run_stream(dut, name, stream):
+    directory = Path(os.environ["CK_BUILD_DIR"])
+    (directory / "derotate.in").write_text("\n".join(pack_stream(stream)) + "\n")
+    dut._log.info("%s: %d cycles", name, len(stream.cycles))
+    dut.start.value = 0
+    await Timer(1, "ns")
+    dut.start.value = 1
+    await RisingEdge(dut.done)
+    dut.start.value = 0
+    lines = (directory / "derotate.out").read_text().split()
+    (directory / f"derotate_{name.replace(' ', '_')}.out").write_text("\n".join(lines) + "\n")
+    return unpack_output(lines)
+
+
+def check_against_model(dut, name, stream, rtl_pairs):
+    result = model.run(stream.cycles, stream.contexts)
+    expected = model.expected_output(result)
+    assert len(rtl_pairs) == len(result.pairs), (
+        f"{name}: {len(rtl_pairs)} pairs out, {len(result.pairs)} expected")
+    for index, (got, pair, data) in enumerate(zip(rtl_pairs, result.pairs, expected)):
+        cycle, pidx, rtl_data, ver = got
+        assert cycle == pair.cycle + model.LATENCY, (
+            f"{name}: pair {pidx} left in cycle {cycle}, expected {pair.cycle + model.LATENCY}")
+        assert pidx == pair.pidx, f"{name}: pair {index} has index {pidx}, expected {pair.pidx}"
+        assert ver == pair.ver, f"{name}: pair {pidx} version {ver}, expected {pair.ver}"
+        assert np.array_equal(rtl_data, data), (
+            f"{name}: pair {pidx} data {rtl_data.tolist()}, expected {data.tolist()}")
+    dut._log.info("%s: %d pairs bit-exact, %d boundaries applied", name, len(rtl_pairs),
+                  len(result.applied))
+    return result
+
+
+def check_float(dut, name, result, rtl_pairs, grid=()):
+    """Compare with an ideal rotation and check the phase recursion independently."""
+    worst = 0.0
+    previous = None
+    previous_inc = None
+    for pair, got in zip(result.pairs, rtl_pairs):
+        if pair.first:
+            previous = 0
+            previous_inc = None
+        for j in range(2):
+            phase = pair.phase[j]
+            sidx = (2 * pair.pidx + j) % (1 << 16)
+            if previous is not None:
+                assert (previous + pair.inc[j]) % NCO_MOD == phase, (
+                    f"{name}: phase of sample {sidx} is not continuous")
+            if previous_inc is not None and pair.inc[j] != previous_inc:
+                assert sidx in grid, f"{name}: increment changed at sample {sidx}, off the grid"
+            previous = phase
+            previous_inc = pair.inc[j]
+            angle = 2 * np.pi * phase / NCO_MOD
+            ideal = pair.data[:, j] * np.exp(1j * angle)
+            ideal = np.clip(ideal.real, -2048, 2047) + 1j * np.clip(ideal.imag, -2048, 2047)
+            error = np.abs(got[2][:, j] - ideal).max()
+            worst = max(worst, error)
+    dut._log.info("%s: worst error against the ideal rotation %.2f LSB", name, worst)
+    assert worst < 1.5, f"{name}: rotation error {worst:.2f} LSB"
+
+
+def boundaries_of(start, period, num_data):
+    return [(start + k * period) % (1 << 16) for k in range(num_data + 3)]
+
+
+@cocotb.test()
+async def corrections_at_odd_and_even_boundaries(dut):
+    """Corrections land on odd and even window starts with the phase continuous."""
+    stream = Stream(11, contexts=[(0, 3), (1, 2)])
+    stream.idle(30, valid_rate=0.9)
+    stream.idle(1, valid_rate=0.9)
+    stream.last().acq_valid = True
+    stream.last().acq_incr = -29_000_000
+    stream.idle(60, valid_rate=0.9)
+    odd_start = (stream.next_sidx - 101) | 1
+    stream.idle(400, valid_rate=0.95)
+
+    # Plan an odd grid in the past and correct it from both ports
+    stream.idle(1, valid_rate=0.95)
+    stream.last().plan_valid = True
+    stream.last().plan_start = odd_start
+    stream.last().plan_pkt = 0
+    stream.idle(50, valid_rate=0.95)
+    stream.last().corr_valid = (True, False)
+    stream.last().corr_pkt = (0, 0)
+    stream.last().corr_delta = (123_457, 0)
+    stream.idle(400, valid_rate=0.95)
+    stream.last().corr_valid = (True, True)
+    stream.last().corr_pkt = (0, 0)
+    stream.last().corr_delta = (-40_001, 7_777)
+    stream.idle(700, valid_rate=0.95)
+
+    # Start a second packet on an even grid
+    stream.idle(1, valid_rate=0.95)
+    stream.last().acq_valid = True
+    stream.last().acq_incr = 31_000_001
+    stream.idle(300, valid_rate=1.0)
+    even_start = (stream.next_sidx - 200) & ~1
+    stream.idle(1, valid_rate=1.0)
+    stream.last().plan_valid = True
+    stream.last().plan_start = even_start
+    stream.last().plan_pkt = 1
+    stream.idle(30, valid_rate=1.0)
+    stream.last().corr_valid = (False, True)
+    stream.last().corr_pkt = (0, 1)
+    stream.last().corr_delta = (0, -555_555)
+    stream.idle(500, valid_rate=0.8)
+    stream.last().corr_valid = (True, False)
+    stream.last().corr_pkt = (1, 0)
+    stream.last().corr_delta = (99_999, 0)
+    stream.idle(900, valid_rate=0.8)
+    stream.idle(40)
+
+    rtl_pairs = await run_stream(dut, "odd and even", stream)
+    result = check_against_model(dut, "odd and even", stream, rtl_pairs)
+    odd_grid = boundaries_of(odd_start, 576, 3)
+    even_grid = boundaries_of(even_start, 640, 2)
+    check_float(dut, "odd and even", result, rtl_pairs, set(odd_grid) | set(even_grid))
+    applied = [sidx for sidx, _, _ in result.applied]
+    dut._log.info("odd and even: applied at %s", applied)
+    assert any(s in odd_grid and s % 2 == 1 for s in applied), "no correction applied at an odd boundary"
+    assert any(s in even_grid and s % 2 == 0 for s in applied), "no correction applied at an even boundary"
+    assert len(applied) == 4, f"expected four applied boundaries, got {len(applied)}"
+
+
+@cocotb.test()
+async def stale_corrections_are_discarded(dut):
+    """Corrections for another packet, before the plan, at acquisition or after the packet do nothing."""
+    stream = Stream(12, contexts=[(0, 1), (0, 5)])
+    stream.idle(20, valid_rate=1.0)
+    stream.last().acq_valid = True
+    stream.last().acq_incr = 5_000_000
+    stream.idle(20, valid_rate=1.0)
+
+    # Correct before any plan
+    stream.last().corr_valid = (True, True)
+    stream.last().corr_pkt = (0, 1)
+    stream.last().corr_delta = (1_000_000, 1_000_000)
+    stream.idle(100, valid_rate=1.0)
+    start = stream.next_sidx - 150
+    stream.idle(1, valid_rate=1.0)
+    stream.last().plan_valid = True
+    stream.last().plan_start = start
+    stream.last().plan_pkt = 0
+    stream.idle(20, valid_rate=1.0)
+
+    # Correct with the wrong packet bit
+    stream.last().corr_valid = (False, True)
+    stream.last().corr_pkt = (0, 1)
+    stream.last().corr_delta = (0, 2_000_000)
+    stream.idle(1400, valid_rate=1.0)
+
+    # Correct after the last window of the packet has passed
+    stream.last().corr_valid = (True, False)
+    stream.last().corr_pkt = (0, 0)
+    stream.last().corr_delta = (3_000_000, 0)
+    stream.idle(200, valid_rate=1.0)
+
+    # Correct in the cycle of a new acquisition
+    stream.idle(1, valid_rate=1.0)
+    stream.last().acq_valid = True
+    stream.last().acq_incr = -1_234_567
+    stream.last().corr_valid = (True, True)
+    stream.last().corr_pkt = (0, 0)
+    stream.last().corr_delta = (4_000_000, 4_000_000)
+    stream.idle(300, valid_rate=1.0)
+
+    # Correct one cycle before a new acquisition, with the grid running
+    stream.idle(1, valid_rate=1.0)
+    stream.last().plan_valid = True
+    stream.last().plan_start = stream.next_sidx - 40
+    stream.last().plan_pkt = 1
+    stream.idle(30, valid_rate=1.0)
+    stream.last().corr_valid = (True, True)
+    stream.last().corr_pkt = (1, 1)
+    stream.last().corr_delta = (5_000_000, 70_000)
+    stream.idle(1, valid_rate=1.0)
+    stream.last().acq_valid = True
+    stream.last().acq_incr = 2_222_222
+    stream.idle(300, valid_rate=1.0)
+    last_start = stream.next_sidx - 40
+    stream.last().plan_valid = True
+    stream.last().plan_start = last_start
+    stream.last().plan_pkt = 1
+
+    # Correct once validly so that any leftover of the discarded ones would show
+    stream.idle(30, valid_rate=1.0)
+    stream.last().corr_valid = (False, True)
+    stream.last().corr_pkt = (0, 1)
+    stream.last().corr_delta = (0, 12_345)
+    stream.idle(1400, valid_rate=1.0)
+    stream.idle(40)
+
+    rtl_pairs = await run_stream(dut, "stale", stream)
+    result = check_against_model(dut, "stale", stream, rtl_pairs)
+    check_float(dut, "stale", result, rtl_pairs, set(boundaries_of(last_start, 576, 5)))
+    assert len(result.applied) == 1, f"stale: applied at {result.applied}, expected only the last one"
+    assert result.applied[0][1] == (2_222_222 - 12_345) % NCO_MOD, "stale: wrong increment applied"
+    assert all(max(ver) <= 1 for _, _, _, ver in rtl_pairs), "version moved without a valid correction"
+
+
+@cocotb.test()
+async def drain_with_input_stopped(dut):
+    """Every pair leaves a fixed latency after it entered, with no input behind it."""
+    stream = Stream(13, contexts=[(0, 2), (0, 2)])
+    stream.idle(10, valid_rate=1.0)
+    stream.last().acq_valid = True
+    stream.last().acq_incr = 123_456_789
+    stream.idle(77, valid_rate=0.7, full_scale=True)
+    last_cycle = stream.now - 1
+    while not stream.cycles[last_cycle].smp_valid:
+        last_cycle -= 1
+    stream.idle(60)
+
+    rtl_pairs = await run_stream(dut, "drain", stream)
+    result = check_against_model(dut, "drain", stream, rtl_pairs)
+    check_float(dut, "drain", result, rtl_pairs)
+    sent = sum(c.smp_valid for c in stream.cycles)
+    assert len(rtl_pairs) == sent, f"drain: {len(rtl_pairs)} of {sent} pairs left"
+    assert rtl_pairs[-1][0] == last_cycle + model.LATENCY, "drain: last pair late"
+
+
+def cycle_of_sample(stream, sidx):
+    for index, cycle in enumerate(stream.cycles):
+        if cycle.smp_valid and cycle.pidx == (sidx % (1 << 16)) >> 1:
+            return index
+    raise AssertionError(f"sample {sidx} never presented")
+
+
+@cocotb.test()
+async def corrections_near_a_boundary(dut):
+    """A correction one to four cycles before a boundary waits for the next one, five cycles is enough."""
+    stream = Stream(14, contexts=[(0, 6), (0, 6)])
+    stream.idle(8, valid_rate=1.0)
+    stream.last().acq_valid = True
+    stream.last().acq_incr = 2_000_000
+    stream.idle(300, valid_rate=1.0)
+    start = stream.next_sidx - 101
+    stream.idle(1, valid_rate=1.0)
+    stream.last().plan_valid = True
+    stream.last().plan_start = start
+    stream.last().plan_pkt = 0
+    stream.idle(2600, valid_rate=0.9)
+    stream.idle(40)
+    grid = boundaries_of(start, 576, 6)
+
+    # Place corrections at fixed distances before chosen boundaries
+    for k, lead in ((1, 1), (3, 5), (4, 4), (6, 2)):
+        at = cycle_of_sample(stream, grid[k]) - lead
+        stream.cycles[at].corr_valid = (True, False)
+        stream.cycles[at].corr_pkt = (0, 0)
+        stream.cycles[at].corr_delta = (10_000 * k, 0)
+
+    rtl_pairs = await run_stream(dut, "near boundary", stream)
+    result = check_against_model(dut, "near boundary", stream, rtl_pairs)
+    check_float(dut, "near boundary", result, rtl_pairs, set(grid))
+    applied = [sidx for sidx, _, _ in result.applied]
+    dut._log.info("near boundary: applied at %s", applied)
+    assert applied == [grid[2], grid[3], grid[5], grid[7]], f"near boundary: applied at {applied}"
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset with pairs in flight drops them and clears the state; the cycle after it is taken."""
+    stream = Stream(15, contexts=[(0, 4), (0, 4)])
+    stream.idle(6, valid_rate=1.0)
+    stream.last().acq_valid = True
+    stream.last().acq_incr = 7_654_321
+    stream.idle(200, valid_rate=1.0)
+    stream.last().plan_valid = True
+    stream.last().plan_start = stream.next_sidx - 300
+    stream.idle(40, valid_rate=1.0)
+    stream.last().corr_valid = (True, False)
+    stream.last().corr_delta = (55_555, 0)
+    stream.idle(300, valid_rate=1.0)
+    split = stream.now
+    stream.idle(3, valid_rate=1.0)
+    stream.reset_cycles.update(range(split, split + 3))
+    stream.idle(5, valid_rate=1.0)
+    stream.last().acq_valid = True
+    stream.last().acq_incr = -3_333_333
+    stream.idle(200, valid_rate=1.0)
+    stream.idle(40)
+
+    rtl_pairs = await run_stream(dut, "reset", stream)
+
+    # Expect the first part up to the reset, then the second part from a fresh start
+    before = model.run(stream.cycles[:split], stream.contexts)
+    after = model.run(stream.cycles[split + 3:], stream.contexts)
+    kept = [p for p in before.pairs if p.cycle + model.LATENCY < split]
+    for pair in after.pairs:
+        pair.cycle += split + 3
+    expected_pairs = kept + after.pairs
+    before.pairs = kept
+    expected = model.expected_output(before) + model.expected_output(after)
+    assert len(rtl_pairs) == len(expected_pairs), (
+        f"reset: {len(rtl_pairs)} pairs out, {len(expected_pairs)} expected")
+    for got, pair, data in zip(rtl_pairs, expected_pairs, expected):
+        assert got[0] == pair.cycle + model.LATENCY, f"reset: pair {pair.pidx} left in cycle {got[0]}"
+        assert got[1] == pair.pidx and got[3] == pair.ver, f"reset: pair {pair.pidx} tag differs"
+        assert np.array_equal(got[2], data), f"reset: pair {pair.pidx} data differs"
+    first_after = after.pairs[0]
+    assert first_after.cycle == split + 3, "reset: the first cycle after reset was not taken"
+    dut._log.info("reset: %d pairs before and %d after the reset match", len(kept), len(after.pairs))
