@@ -140,8 +140,10 @@ Output stall bound
 The symbol buffer holds 384 beats. With the equalizer writing 192 beats every
 P/2 cycles, the stream can hold ``m_axis_tready`` low for up to the number of
 cycles in the table below, starting at any point, and lose nothing, provided
-it then accepts at full rate. The figures hold for every valid pilot table.
-The symbol buffer's section of the arithmetic specification derives them.
+it then accepts at full rate. The figures hold for every valid pilot table
+and any start of the stall. A stall that starts when a symbol becomes visible
+can be two cycles longer (376 and 440 cycles), as the symbol buffer's section
+of the arithmetic specification derives.
 
 .. list-table::
    :header-rows: 1
@@ -149,9 +151,9 @@ The symbol buffer's section of the arithmetic specification derives them.
    * - CP
      - Longest stall without a drop
    * - 64
-     - 376 cycles
+     - 374 cycles
    * - 128
-     - 440 cycles
+     - 438 cycles
 
 A longer stall drops the packet: when a beat finds the buffer full, the
 partially written symbol is removed (it was never visible), the rest of the

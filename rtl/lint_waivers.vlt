@@ -12,3 +12,12 @@ lint_off -rule UNUSEDPARAM -file "*/ck_pkg.sv"
 
 // The reset is also read by the assertions' disable condition
 lint_off -rule SYNCASYNCNET -file "*.sv" -match "*rst_n*"
+
+// The small build reads one bit of the four-bit antenna mask
+lint_off -rule UNUSEDSIGNAL -file "*/ck_ofdm_rx.sv" -match "*'active_mask'*"
+
+// The trigger index, the strongest LS1 path and the sequencer's packet strobe are
+// unit outputs for their own tests; the registers report the framer's packet end
+lint_off -rule UNUSEDSIGNAL -file "*/ck_ofdm_rx.sv" -match "*'det_trig_sidx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/ck_ofdm_rx.sv" -match "*'dec_p1'*"
+lint_off -rule UNUSEDSIGNAL -file "*/ck_ofdm_rx.sv" -match "*'seq_packet'*"
