@@ -57,6 +57,7 @@ module ck_pilot_track
   localparam int unsigned STEP_W = 5;
   localparam int unsigned RESIDUAL_DEPTH = 8;
   localparam int unsigned GAIN_W = 4;
+  localparam int unsigned HOLD_COUNT_W = PILOT_IDX_W + 1;
 
   // Fixed-point limits
   localparam logic signed [STATE_W-1:0] SLOPE_LIMIT = 1 << 30;
@@ -87,6 +88,12 @@ module ck_pilot_track
     TRK_RESIDUAL = 3'd3,
     TRK_FIT      = 3'd4
   } trk_state_e;
+
+  typedef struct packed {
+    ck_tag_t                   tag;
+    logic [PILOT_IDX_W-1:0]    index;
+    ck_bin_t [CFG.num_ant-1:0] data;
+  } held_pilot_t;
 
   typedef struct packed {
     logic                   valid;
@@ -126,7 +133,22 @@ module ck_pilot_track
   // Pilot estimates
   ck_chan_t estimate_q[NUM_PILOTS][NUM_ANT];
   ck_chan_t front_chan[NUM_ANT];
-  ck_ctx_t pil_ctx;
+  ck_ctx_t held_ctx;
+
+  // Hold queue
+  logic long_pilot;
+  logic data_arrival;
+  logic [NUM_PILOTS-1:0] estimate_seen_q;
+  logic chest_arrived_q;
+  logic set_complete;
+  logic [PILOT_IDX_W-1:0] hold_write_q;
+  logic [PILOT_IDX_W-1:0] hold_read_q;
+  logic [HOLD_COUNT_W-1:0] hold_count_q;
+  logic hold_release;
+  logic held_valid_q;
+  held_pilot_t hold_in;
+  held_pilot_t held;
+  ck_bin_t held_data[NUM_ANT];
 
   // Angle front end
   logic data_pilot;
@@ -257,13 +279,80 @@ module ck_pilot_track
     end
   end
 
-  // Measure every data pilot
-  assign data_pilot = pil_valid && pil_tag.kind == CK_KIND_DATA;
-  assign pil_ctx = ctx_slots[pil_tag.pkt];
+  // Hold data pilots until the packet's estimates are complete
+  // A pilot of a long symbol starts the next packet's estimate set and drops
+  // data pilots that never saw theirs.
+  assign long_pilot   = pil_valid && pil_tag.kind != CK_KIND_DATA;
+  assign data_arrival = pil_valid && pil_tag.kind == CK_KIND_DATA;
+  assign set_complete = &estimate_seen_q && chest_arrived_q;
+  assign hold_release = set_complete && hold_count_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      estimate_seen_q <= '0;
+      chest_arrived_q <= 1'b0;
+      hold_write_q    <= '0;
+      hold_read_q     <= '0;
+      hold_count_q    <= '0;
+      held_valid_q    <= 1'b0;
+    end else begin
+      held_valid_q <= hold_release && !long_pilot;
+      if (long_pilot) begin
+        estimate_seen_q <= '0;
+        chest_arrived_q <= 1'b0;
+        hold_read_q     <= hold_write_q;
+        hold_count_q    <= '0;
+      end else begin
+        if (hold_release) begin
+          hold_read_q <= hold_read_q + 1'b1;
+        end
+        if (data_arrival && !hold_release) begin
+          hold_count_q <= hold_count_q + 1'b1;
+        end else if (!data_arrival && hold_release) begin
+          hold_count_q <= hold_count_q - 1'b1;
+        end
+      end
+      if (data_arrival) begin
+        hold_write_q <= hold_write_q + 1'b1;
+      end
+      if (pilh_valid) begin
+        estimate_seen_q[pilh_index] <= 1'b1;
+      end
+      if (chest_corr_valid) begin
+        chest_arrived_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    hold_in.tag   = pil_tag;
+    hold_in.index = pil_index;
+    for (int unsigned a = 0; a < NUM_ANT; a++) begin
+      hold_in.data[a] = pil_data[a];
+    end
+  end
+
+  ck_ram_1r1w #(
+      .DEPTH(NUM_PILOTS),
+      .WIDTH($bits(held_pilot_t))
+  ) u_hold (
+      .clk    (clk),
+      .wr_en  (data_arrival),
+      .wr_addr(hold_write_q),
+      .wr_data(hold_in),
+      .rd_en  (hold_release),
+      .rd_addr(hold_read_q),
+      .rd_data(held)
+  );
+
+  // Measure every released pilot
+  assign data_pilot = held_valid_q;
+  assign held_ctx   = ctx_slots[held.tag.pkt];
 
   always_comb begin
     for (int unsigned a = 0; a < NUM_ANT; a++) begin
-      front_chan[a] = estimate_q[pil_index][a];
+      held_data[a]  = held.data[a];
+      front_chan[a] = estimate_q[held.index][a];
     end
   end
 
@@ -271,10 +360,10 @@ module ck_pilot_track
       .CFG(CFG)
   ) u_front (
       .clk      (clk),
-      .bin_data (pil_data),
+      .bin_data (held_data),
       .chan_data(front_chan),
-      .ant_mask (pil_ctx.ant_mask[NUM_ANT-1:0]),
-      .qpsk     (pilot_table[pil_index].qpsk),
+      .ant_mask (held_ctx.ant_mask[NUM_ANT-1:0]),
+      .qpsk     (pilot_table[held.index].qpsk),
       .angle    (front_angle)
   );
 
@@ -290,7 +379,7 @@ module ck_pilot_track
       front_q[1].valid    <= data_pilot;
       front_q[1].bank     <= in_bank_q;
       front_q[1].position <= in_count_q;
-      front_q[1].index    <= pil_index;
+      front_q[1].index    <= held.index;
       for (int unsigned s = 2; s <= FRONT_LATENCY; s++) begin
         front_q[s] <= front_q[s-1];
       end
@@ -331,7 +420,7 @@ module ck_pilot_track
       end
       if (data_pilot && in_count_q == '0) begin
         queued_q[in_bank_q]    <= 1'b1;
-        queue_tag_q[in_bank_q] <= pil_tag;
+        queue_tag_q[in_bank_q] <= held.tag;
       end
     end
   end
@@ -780,17 +869,24 @@ module ck_pilot_track
   end
 
   // Bits below the kept part of each product and unused context fields
-  assign unused_bits = ^{proc_ctx, pil_ctx, angle_prod[ANGLE_PROD_W-1:ANGLE_W+8], pred_fine[7:0],
+  assign unused_bits = ^{proc_ctx, held_ctx, angle_prod[ANGLE_PROD_W-1:ANGLE_W+8], pred_fine[7:0],
                          sum_weighted_q[6:0], delta_prod[DELTA_PROD_W-1],
                          fit_prod, flight_off_q2[0], chest_corr, proc_tag_q};
 
   // Assertions
+  hold_queue_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_arrival |-> hold_count_q != HOLD_COUNT_W'(NUM_PILOTS) || hold_release);
+
+  estimates_before_release :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_release |-> !pilh_valid);
+
   pilots_need_normalizer :
   assert property (@(posedge clk) disable iff (!rst_n) data_pilot |-> norm_ready);
 
   pilots_of_one_symbol :
   assert property (@(posedge clk) disable iff (!rst_n)
-      data_pilot && in_count_q != '0 |-> pil_tag == queue_tag_q[in_bank_q]);
+      data_pilot && in_count_q != '0 |-> held.tag == queue_tag_q[in_bank_q]);
 
   symbol_queue_free :
   assert property (@(posedge clk) disable iff (!rst_n)

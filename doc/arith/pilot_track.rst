@@ -21,7 +21,8 @@ Per symbol the tracker works in four steps:
    request a window slip.
 
 Only symbols whose tag has kind ``CK_KIND_DATA`` are tracked. Pilots of LS1
-and LS2 are ignored.
+and LS2 are not measured, but they start a new estimate set (see Waiting for
+the estimates).
 
 Notation
 --------
@@ -34,6 +35,46 @@ value. Phases are in turns. A quantity "in 2^-b" is an integer that counts
 units of 2^-b turns (phases), turns per symbol (frequency), turns per bin
 (slope), or turns per bin per symbol (rate).
 
+Waiting for the estimates
+-------------------------
+
+The channel estimator sends the 16 pilot estimates of a packet during its LS2
+pass, while the bin store already sends the first data symbol's pilots. At
+CP 64 the pilot at bin +190 of data symbol 0 leaves the bin store 160 cycles
+after LS2's ``sym_ready``, and its estimate follows 218 cycles after it. The
+tracker therefore holds data pilots back, so that every pilot of every data
+symbol is measured with the final estimate of its own packet.
+
+The tracker keeps the last ``pilh_data`` of every table entry. A pilot of a
+long symbol (``pil_valid`` with kind ``CK_KIND_LS1`` or ``CK_KIND_LS2``)
+starts a new estimate set. The set is complete from the cycle after the one
+in which the last of these has arrived since the start of the set:
+
+* a ``pilh_valid`` for each of the 16 table entries, and
+* a ``chest_corr_valid`` (of either packet bit).
+
+The correction is waited for because the first data symbol reads it at the
+start of the packet's track.
+
+Every data pilot is written into a 16-entry hold queue in the cycle in which
+it arrives. In every cycle in which the set is complete, the oldest pilot
+written in an earlier cycle is released, and it enters the angle
+measurement in the next cycle. With ``a(n)`` the arrival cycle of the
+``n``-th data pilot of a set and ``c`` the first cycle in which the set is
+complete, the pilot enters in cycle
+
+.. code-block:: text
+
+   r(n) = max(a(n) + 1, r(n-1) + 1, c)       release
+   e(n) = r(n) + 1                           entry into the angle measurement
+
+A pilot that finds the set complete and nothing older in the queue enters
+two cycles after it arrives. A pilot of a long symbol drops the data pilots
+still held, which happens only when a packet's estimate set never completed.
+The tracker produces no result for such a symbol. The queue never holds more
+than one symbol's pilots, and an assertion reports an overflow. Another
+assertion reports a pilot estimate that arrives while pilots are released.
+
 Pilot measurement
 -----------------
 
@@ -42,8 +83,7 @@ read as signed) and has the QPSK code ``q = pilot_table[j].qpsk``, with
 ``sI = -1`` if ``q[0]`` is set, else +1, and ``sQ = -1`` if ``q[1]`` is set,
 else +1. This is the code convention of the long sequence. ``Y_a`` is the
 pilot's 16-bit bin of antenna ``a`` (``pil_data[a]``) and ``H_a`` its 16-bit
-channel estimate (``pilh_data[a]``, kept from the channel estimator's
-``pilh_valid`` words of the packet).
+channel estimate (``pilh_data[a]`` of the packet's estimate set).
 
 .. code-block:: text
 
@@ -109,10 +149,11 @@ disabled, because software may write the table only then.
    INV = floor(2^46 / (SKK * 2^(29 - X)))              (2^16 < INV <= 2^17)
 
 16 distinct pilots inside the used band give ``SKK`` of at least 87,040, so
-``X`` is at least 16. The division is a restoring division of 18 steps, one
+``X`` is at least 16. Any other table, such as the cleared table after reset,
+still gives a normalizer, but one without meaning. The division is a restoring division of 18 steps, one
 per two cycles. ``norm_ready`` is low from a table change until ``INV`` is
-written. A data pilot that arrives while it is low is an error, which an
-assertion reports.
+written. A data pilot that enters the angle measurement while it is low is
+an error, which an assertion reports.
 
 Tracking filters
 ----------------
@@ -189,6 +230,10 @@ period in samples (576 at CP 64, 640 at CP 128):
    ph = floor(fr / 2) mod 2^32
    sl = 0,  rt = 0
 
+The first data symbol's pilots wait for the correction (see Waiting for the
+estimates), so ``d0`` is this packet's correction whenever the correction
+that completed the estimate set carried the packet's own bit.
+
 The channel estimate is the average of LS1 and LS2, so its phase reference
 lies half a symbol before LS2, and ``ph`` starts at the phase of LS2. The
 correction ``d0`` becomes the correction in flight with version 1 (see
@@ -251,9 +296,10 @@ carries the channel estimator's correction.
    K     = 29127 at CP 64, 26214 at CP 128
 
 ``K`` is the channel estimator's constant ``round(2^24 / P)``, so ``delta``
-is the phase increment (in 2^-32 per sample) that removes ``fr``, with the
-same sign convention as the channel estimator's correction. ``corr_valid``
-is asserted for one cycle with ``corr.pkt = tag.pkt`` and ``corr.delta =
+is ``fr`` per sample in 2^-32 turn. Every NCO correction follows one sign
+convention: ``delta`` carries the measured frequency error in phase-step
+units, and the derotator subtracts it from its increment. ``corr_valid`` is
+asserted for one cycle with ``corr.pkt = tag.pkt`` and ``corr.delta =
 delta`` four cycles after ``trk_valid``. The correction goes in flight with
 the next version (``tag.nco_ver + 1`` mod 16) and
 
@@ -288,38 +334,64 @@ prediction. A window that starts ``d`` samples late shows a slope of
 Timing
 ------
 
-Pilots may arrive one per cycle. Each pilot's angle is written to an angle
-store 30 cycles after the pilot is on the input. The store has two banks of
-16 entries, so the pilots of one symbol can arrive while the previous symbol
-is still being fitted. The tracker works on one symbol at a time. Its
-prediction is ready 6 cycles after both the symbol's first pilot has arrived
-and the previous symbol's sequence has ended (11 cycles at the first symbol of
-a packet). The residuals are then taken from the store one per cycle, each
-as soon as its angle is present.
+Pilots may arrive one per cycle. A pilot's angle is written to an angle
+store 30 cycles after the pilot enters the angle measurement, which is two
+cycles after it arrives unless it waits for its estimate set (see Waiting
+for the estimates). The store has two banks of 16 entries, so the pilots of
+one symbol can enter while the previous symbol is still being fitted. The
+tracker works on one symbol at a time. Its prediction is ready 6 cycles after
+both the symbol's first pilot has entered and the previous symbol's sequence
+has ended (11 cycles at the first symbol of a packet). The residuals are then
+taken from the store one per cycle, each as soon as its angle is present.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20
+   :widths: 50 25 25
 
-   * - Event, counted from the input cycle of the symbol's last pilot
-     - Cycle
+   * - Event
+     - From the entry of the symbol's last pilot
+     - From its arrival, when it does not wait
    * - Angle of the last pilot stored
      - 30
+     - 32
    * - ``trk_valid`` and ``slip_valid``
      - 53
+     - 55
    * - ``corr_valid``
      - 57
+     - 59
    * - End of the symbol's sequence
      - 60
+     - 62
 
 These figures hold when the previous symbol's sequence has ended before the
 symbol's last angle is stored, which is always the case when the symbols'
 ``sym_ready`` strobes are at least 288 cycles apart. Faster symbols are
 tracked in order, one sequence after the other, as long as no more than two
-symbols are waiting or in work. An assertion checks this. With the
-bin store's pilot queue, the last pilot of a symbol arrives within 16 cycles
-of its ``sym_ready``, so ``trk_valid`` comes at most 69 cycles after
-``sym_ready``, before the equalizer's first read at 80.
+symbols are waiting or in work. An assertion checks this.
+
+The equalizer uses a tracker result that arrives at most ``PASS_DELAY - 1``
+cycles after the symbol's ``sym_ready``, which is 79 cycles with the
+default ``PASS_DELAY`` of 80. The worst case is CP 64 with back-to-back symbols,
+288 cycles apart. Counted from LS2's ``sym_ready``, the channel estimator
+sends its last pilot estimate by cycle 238 and its correction in cycle 238,
+so the set is complete from cycle 239, 49 cycles before the first data
+symbol's ``sym_ready`` in cycle 288. The first symbol's pilots that waited,
+16 at most, have all entered by cycle 255, and every later pilot of the
+packet enters two cycles after it arrives. The bin store sends the last pilot
+of a symbol within 17 cycles after its ``sym_ready``, so ``trk_valid`` comes
+at most 17 + 55 = 72 cycles after ``sym_ready`` for every data symbol, the
+first one included, which leaves 7 cycles of margin. At CP 128
+the symbols are 320 cycles apart and the margin is the same.
+
+Reset
+-----
+
+Reset clears the filter state, the corrections and slips in flight, the
+symbol sequence, the hold queue and the record of the estimate set, and
+restarts the normalizer on the table present. The kept pilot estimates are
+not counted afterwards, so data pilots wait for a new set of 16 estimates
+and a correction. A pilot may arrive in the first cycle after reset ends.
 
 Ports
 -----

@@ -2,6 +2,7 @@ rtl/ck_pkg.sv
 rtl/ck_mul.sv
 rtl/ck_cmul.sv
 rtl/ck_cordic_vec.sv
+rtl/ck_ram_1r1w.sv
 rtl/ck_pilot_track_front.sv
 rtl/ck_pilot_track_norm.sv
 rtl/ck_pilot_track.sv

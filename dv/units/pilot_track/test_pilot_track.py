@@ -25,7 +25,7 @@ USED_HALF = 200
 CORR_DELAY = 4
 SLIP_DELAY = 2
 SYMBOL_GAP = 90
-RESULT_LATENCY = 53
+RESULT_LATENCY = 55
 CORR_AFTER_TRK = 4
 BACK_TO_BACK_GAP = 18
 DEFAULT_GAINS = (1, 3, 1, 4)
@@ -61,6 +61,7 @@ class Monitor:
         self.trk = []
         self.corr = []
         self.slip = []
+        self.pil = []
 
     async def run(self):
         while True:
@@ -68,6 +69,8 @@ class Monitor:
             await FallingEdge(self.dut.clk)
             self.cycle += 1
             dut = self.dut
+            if int(dut.pil_valid.value):
+                self.pil.append(self.cycle)
             if int(dut.trk_valid.value):
                 slope = int(dut.trk_slope.value)
                 slope = slope - 65536 if slope >= 32768 else slope
@@ -157,13 +160,17 @@ async def setup(dut, rng, ant_mask=0xF, cp_long=0, gains=DEFAULT_GAINS, nco_en=0
     estimates = [
         [(rng.randint(-2500, 2500), rng.randint(-2500, 2500)) for _ in range(NUM_ANT)] for _ in range(16)
     ]
+    await send_estimates(dut, estimates)
+    return monitor, bins, qpsk, estimates
+
+
+async def send_estimates(dut, estimates):
     for j in range(16):
         dut.pilh_valid.value = 1
         dut.pilh_index.value = j
         dut.pilh_data_flat.value = sum(pack16(*estimates[j][a]) << (32 * a) for a in range(NUM_ANT))
         await FallingEdge(dut.clk)
     dut.pilh_valid.value = 0
-    return monitor, bins, qpsk, estimates
 
 
 def pilot_bins_of(plant, m, pilots_signed, qpsk, estimates, noise, rng):
@@ -348,6 +355,9 @@ async def constant_phase(dut):
     for _ in range(SYMBOL_GAP):
         await FallingEdge(dut.clk)
     ignored = len(monitor.trk)
+
+    # A long symbol starts a new estimate set
+    await send_estimates(dut, estimates)
     records, failures = await run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings, 20)
     if ignored:
         failures.append(f"{ignored} tracker results for a long symbol")
@@ -404,8 +414,13 @@ async def nco_loop(dut):
     for r in records[:3]:
         if r["correction"] is not None:
             failures.append(f"symbol {r['m']}: correction before the estimator's one arrived")
-    if records[3]["correction"] is None:
+
+    # Expect a positive delta for a residual that advances the phase, since the plant subtracts it
+    first = records[3]["correction"]
+    if first is None:
         failures.append("no correction from the first symbol that carries the estimator's one")
+    elif first <= 0:
+        failures.append(f"a residual that advances the phase gave the correction {first}")
     for r in records[30:]:
         if abs(r["phase_error"]) > 0.004:
             failures.append(f"symbol {r['m']}: phase error {r['phase_error']:.5f} turn")
@@ -444,9 +459,11 @@ async def slope_drift_slips(dut):
 
 @cocotb.test()
 async def reset_and_new_table(dut):
-    """A reset in the middle of a packet, then a new pilot table: the
-    normalizer is recomputed and the next packet is tracked from its start,
-    with its first pilot in the first cycle after the table is ready."""
+    """A reset in the middle of a packet, pilots from the first cycle after
+    it, then a new pilot table: the held pilots are dropped by the long
+    symbol, the normalizer is recomputed and the next packet is tracked from
+    its start, with its first pilot in the first cycle after the table is
+    ready."""
     rng = random.Random(SEED + 4)
     monitor, bins, qpsk, estimates = await setup(dut, rng, nco_en=1)
     plant = Plant(rng, phase0=0.02, freq=0.002, chest_delta=0, chest_start=1, timing0=0.0, drift=0.0, cp_long=0)
@@ -464,6 +481,19 @@ async def reset_and_new_table(dut):
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     before = len(monitor.trk)
+
+    # Send the rest of the abandoned symbol from the first cycle after reset, then a long symbol
+    for j in range(8, 16):
+        dut.pil_valid.value = 1
+        dut.pil_index.value = j
+        dut.pil_tag_flat.value = tag_bits(0, 3, 0, 0, 1)
+        await FallingEdge(dut.clk)
+    for j in range(16):
+        dut.pil_valid.value = 1
+        dut.pil_index.value = j
+        dut.pil_tag_flat.value = (1 << 18) | (1 << 16)
+        await FallingEdge(dut.clk)
+    dut.pil_valid.value = 0
     for _ in range(SYMBOL_GAP):
         await FallingEdge(dut.clk)
     if len(monitor.trk) != before:
@@ -485,14 +515,348 @@ async def reset_and_new_table(dut):
             break
     else:
         failures.append("norm_ready did not return")
-    for j in range(16):
-        dut.pilh_valid.value = 1
-        dut.pilh_index.value = j
-        dut.pilh_data_flat.value = sum(pack16(*estimates[j][a]) << (32 * a) for a in range(NUM_ANT))
-        await FallingEdge(dut.clk)
-    dut.pilh_valid.value = 0
+    await send_estimates(dut, estimates)
     plant = Plant(rng, phase0=-0.03, freq=0.001, chest_delta=0, chest_start=0, timing0=0.3, drift=0.01, cp_long=0)
     more, more_failures = await run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings, 16, pkt=1)
     report(more, "after reset")
     failures += more_failures
+    finish(failures)
+
+
+SYMBOL_STEP_CP64 = 288
+CHEST_CORR_AFTER_LS2 = 238
+EQUALIZER_DEADLINE = 79
+
+
+def bit_reverse8(value):
+    return int(f"{value:08b}"[::-1], 2)
+
+
+def bin_store_times(pilots_signed, sym_ready):
+    """Cycles in which the bin store hands over the pilots of a symbol: the
+    FFT writes pair (k, k+256) in bit-reversed order of k, the pair at
+    position i is written in cycle sym_ready - 257 + i, and pilots leave one
+    per cycle, at the earliest four cycles after their write, element 0 first."""
+    order = sorted(
+        (bit_reverse8((k % 512) % 256), (k % 512) // 256, j) for j, k in enumerate(pilots_signed)
+    )
+    times = {}
+    previous = None
+    for position, _, j in order:
+        cycle = sym_ready - 253 + position
+        if previous is not None:
+            cycle = max(cycle, previous + 1)
+        times[j] = cycle
+        previous = cycle
+    return times
+
+
+def estimate_times(pilots_signed, ls2_ready):
+    """Cycles in which the channel estimator hands over the pilot estimates:
+    natural pair m is read in cycle m - 155 (m >= 156) or 101 + m (m <= 100)
+    after LS2's sym_ready, written 20 cycles later, and pilots leave in
+    ascending signed bin, one per cycle, at the earliest two cycles after
+    their word is written."""
+    times = {}
+    previous = None
+    for k, j in sorted((k, j) for j, k in enumerate(pilots_signed)):
+        pair = (k % 512) // 2
+        read = pair - 155 if pair >= 156 else 101 + pair
+        cycle = ls2_ready + read + 22
+        if previous is not None:
+            cycle = max(cycle, previous + 1)
+        times[j] = cycle
+        previous = cycle
+    return times
+
+
+@cocotb.test()
+async def first_symbol_order(dut):
+    """Back-to-back symbols at CP 64 in the order the bin store and the channel
+    estimator deliver them: the first data symbol's pilots interleave with the
+    new packet's estimates, which differ from the previous packet's. Every
+    result must use the new estimates and arrive by cycle 79 after sym_ready,
+    the latest that the equalizer takes."""
+    rng = random.Random(SEED + 5)
+    monitor, bins, qpsk, old_estimates = await setup(dut, rng)
+
+    # Pilots that reach the tracker before their estimate, then the latest ones
+    candidates = [k for k in range(-USED_HALF, USED_HALF + 1) if k not in (0, 190)]
+    latest = sorted(candidates, key=lambda k: bin_store_times([k], 0)[0])[-8:]
+    early = rng.sample([k for k in range(100, USED_HALF + 1) if k not in latest + [190]], 7)
+    pilots_signed = sorted(early + latest + [190])
+    bins = [k % 512 for k in pilots_signed]
+    dut.table_bins.value = sum(b << (9 * j) for j, b in enumerate(bins))
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+        if int(dut.norm_ready.value):
+            break
+    else:
+        raise AssertionError("norm_ready did not return after the table change")
+
+    # Previous packet, tracked with the old estimates
+    await send_estimates(dut, old_estimates)
+    plant = Plant(rng, phase0=0.2, freq=0.0, chest_delta=0, chest_start=2, timing0=0.0, drift=0.0, cp_long=0)
+    settings = (DEFAULT_GAINS, 0, 0, 0, 0xF, 0)
+    records, failures = await run_packet(dut, monitor, rng, plant, bins, qpsk, old_estimates, settings, 2)
+
+    # Schedule of the next packet, counted from LS2's sym_ready
+    pkt = 1
+    num_symbols = 5
+    chest_delta = int(round(0.004 * 2**32 / 576))
+    new_estimates = [
+        [(rng.randint(-2500, 2500), rng.randint(-2500, 2500)) for _ in range(NUM_ANT)] for _ in range(16)
+    ]
+    plant = Plant(
+        rng, phase0=-0.15, freq=chest_delta * 576 / 2**32 + 0.002, chest_delta=chest_delta, chest_start=4,
+        timing0=0.3, drift=0.0, cp_long=0,
+    )
+    events = {}
+
+    def add(cycle, kind, payload):
+        events.setdefault(cycle, []).append((kind, payload))
+
+    for long_kind, ready in ((0, -SYMBOL_STEP_CP64), (1, 0)):
+        for j, cycle in bin_store_times(pilots_signed, ready).items():
+            add(cycle, "pil", (j, (pkt << 18) | (long_kind << 16), rng.getrandbits(32 * NUM_ANT)))
+    estimate_at = estimate_times(pilots_signed, 0)
+    for j, cycle in estimate_at.items():
+        add(cycle, "pilh", j)
+    add(CHEST_CORR_AFTER_LS2, "corr", None)
+    symbols = []
+    for m in range(num_symbols):
+        ready = SYMBOL_STEP_CP64 * (m + 1)
+        tag = {"index": m, "last": int(m == num_symbols - 1), "slip": 0, "nco_ver": plant.nco_version(m)}
+        values = pilot_bins_of(plant, m, pilots_signed, qpsk, new_estimates, 20.0, rng)
+        times = bin_store_times(pilots_signed, ready)
+        tag_word = tag_bits(pkt, m, tag["last"], 0, tag["nco_ver"])
+        for j, cycle in times.items():
+            data = sum(pack16(*values[j][a]) << (32 * a) for a in range(NUM_ANT))
+            add(cycle, "pil", (j, tag_word, data))
+        symbols.append((m, ready, tag, values, max(times.values())))
+    early_count = sum(1 for j in range(16) if bin_store_times(pilots_signed, SYMBOL_STEP_CP64)[j] < estimate_at[j])
+    log(f"order: {early_count} pilots of data symbol 0 arrive before their estimate")
+    if early_count == 0:
+        failures.append("no pilot arrives before its estimate")
+
+    # Drive the schedule cycle by cycle
+    first = min(events)
+    last = SYMBOL_STEP_CP64 * num_symbols + 120
+    trk_before = len(monitor.trk)
+    pil_before = len(monitor.pil)
+    for cycle in range(first, last):
+        dut.pil_valid.value = 0
+        dut.pilh_valid.value = 0
+        dut.chest_corr_valid.value = 0
+        for kind, payload in events.get(cycle, []):
+            if kind == "pil":
+                j, tag_word, data = payload
+                dut.pil_valid.value = 1
+                dut.pil_index.value = j
+                dut.pil_tag_flat.value = tag_word
+                dut.pil_data_flat.value = data
+            elif kind == "pilh":
+                dut.pilh_valid.value = 1
+                dut.pilh_index.value = payload
+                dut.pilh_data_flat.value = sum(
+                    pack16(*new_estimates[payload][a]) << (32 * a) for a in range(NUM_ANT)
+                )
+            else:
+                dut.chest_corr_valid.value = 1
+                dut.chest_corr_pkt.value = pkt
+                dut.chest_corr_delta.value = chest_delta & 0xFFFFFFFF
+        await FallingEdge(dut.clk)
+    await drive_idle(dut)
+
+    # Number the monitor's cycles like the schedule
+    # The monitor sees an input one cycle after the design has sampled it.
+    base = monitor.pil[pil_before] - 1 - first
+    log(f"order: schedule cycle 0 is monitor cycle {base}")
+
+    # Compare with the model on the new estimates
+    model = tm.Tracker(bins)
+    results = monitor.trk[trk_before:]
+    if len(results) != num_symbols:
+        failures.append(f"{len(results)} tracker results for {num_symbols} data symbols")
+    for (m, ready, tag, values, last_pilot), result in zip(symbols, results):
+        theta = [tm.pilot_angle(values[j], new_estimates[j], qpsk[j], 0xF) for j in range(16)]
+        want = model.step(theta, tag, (*DEFAULT_GAINS, 0, 0, 0), chest_delta)
+        cycle, tag_out, phase, slope = result
+        cycle -= base
+        want_tag = tag_bits(pkt, m, tag["last"], 0, tag["nco_ver"])
+        log(
+            f"order symbol {m}: sym_ready {ready}, last pilot {last_pilot}, result {cycle} "
+            f"({cycle - ready} after sym_ready), phase error {wrap_turns(phase / 65536 - plant.phase(m)):+.5f} turn"
+        )
+        if (tag_out, phase, slope) != (want_tag, want["phase"], want["slope"]):
+            failures.append(
+                f"symbol {m}: tag {tag_out:x} phase {phase} slope {slope}, "
+                f"want {want_tag:x} {want['phase']} {want['slope']}"
+            )
+        if cycle - ready > EQUALIZER_DEADLINE:
+            failures.append(f"symbol {m}: result {cycle - ready} cycles after sym_ready, limit {EQUALIZER_DEADLINE}")
+        if cycle - last_pilot != RESULT_LATENCY:
+            failures.append(f"symbol {m}: result {cycle - last_pilot} cycles after the last pilot")
+    finish(failures)
+
+
+def round_trip_delta(chest_delta, cp_long):
+    """The correction the tracker would derive from a frequency state of
+    chest_delta times the symbol period."""
+    period = 640 if cp_long else 576
+    freq = tm.wrap(tm.sat(chest_delta, 22) * period, 32)
+    return tm.sat(tm.rnd(tm.sat(freq >> 8, 24) * tm.K_CONSTANT[cp_long], 16), 22)
+
+
+@cocotb.test()
+async def correction_across_packets(dut):
+    """A packet whose last symbol issues an NCO correction is followed by a
+    packet with a large estimator correction that reaches the FFT only at its
+    fifth symbol. The new packet's in-flight correction must stay the
+    estimator's delta times the period until that symbol takes it."""
+    rng = random.Random(SEED + 6)
+    monitor, bins, qpsk, estimates = await setup(dut, rng, nco_en=1)
+    settings_of = lambda delta: (DEFAULT_GAINS, 1, 0, 0, 0xF, delta)
+
+    # One-symbol packet that ends with a correction of its own
+    delta_a = int(round(0.003 * 2**32 / 576))
+    plant = Plant(rng, phase0=0.1, freq=delta_a * 576 / 2**32 + 0.006, chest_delta=delta_a, chest_start=0,
+                  timing0=0.0, drift=0.0, cp_long=0)
+    records, failures = await run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings_of(delta_a), 1)
+    if records and records[0]["correction"] is None:
+        failures.append("the first packet's last symbol issued no correction")
+
+    # Large estimator correction whose round trip through the frequency state differs
+    delta_b = 1500007
+    log(f"across: estimator delta {delta_b}, round trip {round_trip_delta(delta_b, 0)}")
+    if round_trip_delta(delta_b, 0) == delta_b:
+        failures.append("the estimator delta survives the round trip, so the test is blind")
+    plant = Plant(rng, phase0=-0.2, freq=delta_b * 576 / 2**32 + 0.002, chest_delta=delta_b, chest_start=4,
+                  timing0=0.0, drift=0.0, cp_long=0)
+    more, more_failures = await run_packet(
+        dut, monitor, rng, plant, bins, qpsk, estimates, settings_of(delta_b), 10, pkt=1
+    )
+    report(records, "across first")
+    report(more, "across second")
+    failures += more_failures
+    if more and more[4]["correction"] is None:
+        failures.append("no correction from the first symbol that carries the estimator's one")
+    finish(failures)
+
+
+def exact_pilot(target, estimate, qpsk):
+    """Received bins of one pilot whose measured angle is exactly target."""
+    turn = target / 65536
+    point = complex(-1 if qpsk & 1 else 1, -1 if qpsk & 2 else 1) / math.sqrt(2)
+    rotation = cmath.exp(2j * math.pi * turn)
+
+    # Try a few magnitudes, since the angle can skip a code near one of them
+    for magnitude in (9000, 7919, 6007):
+        base = []
+        for h_re, h_im in estimate:
+            h = complex(h_re, h_im)
+            y = magnitude * h / max(abs(h), 1.0) * point * rotation
+            base.append((int(round(y.real)), int(round(y.imag))))
+        for d_re in range(-5, 6):
+            for d_im in range(-5, 6):
+                row = [(base[0][0] + d_re, base[0][1] + d_im)] + base[1:]
+                if tm.pilot_angle(row, estimate, qpsk, 0xF) == tm.wrap(target, 16):
+                    return row
+    raise AssertionError(f"no bins give the angle {target}")
+
+
+def predicted_phase(model):
+    """Unrounded phase prediction of the model's next symbol, with version 1
+    in the tag."""
+    c = model.nco is not None and model.nco[0] == 1
+    return (model.ph + model.fr - (model.nco[2] if c else 0)) % tm.MOD32
+
+
+@cocotb.test()
+async def packet_without_estimator_correction(dut):
+    """A packet whose estimate set was completed by a correction for the other
+    packet bit starts with no correction in its frequency state. The pilots
+    are placed so that the phase prediction of symbol 3 sits two units of
+    2^-32 turn below a rounding edge of the result, where a correction of one
+    unit per symbol would show."""
+    rng = random.Random(SEED + 7)
+    gains = (1, 15, 1, 4)
+    monitor, bins, qpsk, estimates = await setup(dut, rng, gains=gains)
+    pkt = 0
+    edge_symbol = 3
+    edge = (1 << 16) - 2
+    num_symbols = 6
+    settings = (*gains, 0, 0, 0)
+
+    # Choose the common residual of every symbol ahead of the edge
+    def run_model(residuals):
+        model = tm.Tracker(bins)
+        for m, e in enumerate(residuals):
+            if m == 0:
+                model.start(None, 0)
+            phq = tm.rnd(predicted_phase(model), 16) % tm.MOD16
+            theta = [tm.wrap(phq + e, 16)] * 16
+            tag = {"index": m, "slip": 0, "nco_ver": 1}
+            model.step(theta, tag, settings)
+        return model
+
+    residuals = None
+    for attempt in range(400):
+        first = [rng.randrange(-4000, 4000) for _ in range(edge_symbol - 1)]
+        model = run_model(first)
+        before = predicted_phase(model)
+        for e in range(-8191, 8192):
+            trial = run_model(first + [e])
+            if predicted_phase(trial) % tm.MOD16 == edge:
+                residuals = first + [e]
+                break
+        if residuals is not None:
+            break
+    if residuals is None:
+        raise AssertionError("no residuals reach the rounding edge")
+    residuals += [1] + [rng.randrange(-2000, 2000) for _ in range(num_symbols - edge_symbol - 1)]
+    log(f"edge: residuals {residuals}, found after {attempt + 1} attempts")
+
+    # Complete the estimate set with the other packet's correction
+    dut.chest_corr_valid.value = 1
+    dut.chest_corr_pkt.value = 1 - pkt
+    dut.chest_corr_delta.value = 12345
+    await FallingEdge(dut.clk)
+    dut.chest_corr_valid.value = 0
+
+    model = tm.Tracker(bins)
+    failures = []
+    trk_before = len(monitor.trk)
+    for m, e in enumerate(residuals):
+        if m == 0:
+            model.start(None, 0)
+        php = predicted_phase(model)
+        phq = tm.rnd(php, 16) % tm.MOD16
+        theta = [tm.wrap(phq + e, 16)] * 16
+        values = [exact_pilot(theta[j], estimates[j], qpsk[j]) for j in range(16)]
+        tag = {"index": m, "last": int(m == num_symbols - 1), "slip": 0, "nco_ver": 1}
+        want = model.step(theta, tag, settings, None)
+        if m == edge_symbol:
+            log(f"edge: symbol {m} prediction {php % tm.MOD16} mod 2^16, residual {want['dp']}")
+        tag_word = tag_bits(pkt, m, tag["last"], 0, 1)
+        for j in range(16):
+            dut.pil_valid.value = 1
+            dut.pil_index.value = j
+            dut.pil_tag_flat.value = tag_word
+            dut.pil_data_flat.value = sum(pack16(*values[j][a]) << (32 * a) for a in range(NUM_ANT))
+            await FallingEdge(dut.clk)
+        dut.pil_valid.value = 0
+        for _ in range(SYMBOL_GAP):
+            await FallingEdge(dut.clk)
+        results = monitor.trk[trk_before:]
+        if len(results) != m + 1:
+            failures.append(f"symbol {m}: {len(results)} results")
+            break
+        _, tag_out, phase, slope = results[m]
+        log(f"edge symbol {m}: phase {phase} slope {slope}, model {want['phase']} {want['slope']}")
+        if (tag_out, phase, slope) != (tag_word, want["phase"], want["slope"]):
+            failures.append(f"symbol {m}: tag {tag_out:x} phase {phase} slope {slope}, "
+                            f"want {tag_word:x} {want['phase']} {want['slope']}")
+    if monitor.corr or monitor.slip:
+        failures.append("a correction or slip with both disabled")
     finish(failures)
