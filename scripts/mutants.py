@@ -16,6 +16,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 SHARES = ROOT / "dv" / "mutants" / "shares.csv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.csv"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.csv"
 MAX_WAIVERS = 2
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
@@ -73,6 +74,18 @@ def read_waivers():
         return {}
     with open(WAIVERS, newline="") as handle:
         return {row["id"]: row["reason"] for row in csv.DictReader(handle)}
+
+
+def read_equivalent():
+    if not EQUIVALENT.exists():
+        return {}
+    with open(EQUIVALENT, newline="") as handle:
+        return {row["id"]: row["proof"] for row in csv.DictReader(handle)}
+
+
+def prove(row, proof):
+    result = subprocess.run(["bash", "-c", proof], cwd=ROOT, capture_output=True, text=True, timeout=1800)
+    return row, "proved equivalent" if result.returncode == 0 else "proof failed", result.stdout + result.stderr
 
 
 def read_shares():
@@ -195,10 +208,20 @@ def run(args):
         if row["id"] in waivers:
             print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']}: waived, {waivers[row['id']]}")
     rows = [row for row in rows if row["id"] not in waivers]
-    killed = survived = not_run = 0
+    equivalent = read_equivalent()
+    proofs = [(row, equivalent[row["id"]]) for row in rows if row["id"] in equivalent]
+    rows = [row for row in rows if row["id"] not in equivalent]
+    killed = survived = not_run = proved = 0
     jobs = max(1, (os.cpu_count() or 2) // 2)
     print(f"mutants: running {len(rows)} deliberate test bugs of units {' '.join(active)}", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, verdict, log in pool.map(lambda item: prove(*item), proofs):
+            print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict}", flush=True)
+            if verdict == "proved equivalent":
+                proved += 1
+            else:
+                not_run += 1
+                print(log[-3000:])
         for row, verdict, log in pool.map(run_one, rows):
             print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {verdict}",
                   flush=True)
@@ -209,6 +232,7 @@ def run(args):
             else:
                 not_run += 1
                 print(log[-3000:])
+    print(f"mutants: {proved} proved equivalent")
     print(f"mutants: {killed} killed, {survived} survived, {not_run} not run")
     return 0 if survived == 0 and not_run == 0 else 1
 
