@@ -28,16 +28,18 @@ First review
      - high
      - The LS1 search length is at most P - Nc - 2 tol, the search offset is
        signed, and the commit check refuses settings that break the bound.
-     - planned: timing tests at Nc 1 and 64, CP 64 and 128, tol 64, offsets at
-       both limits
+     - ``test-timing`` cases ``nc_1_cp_128``, ``nc_64_cp_64``,
+       ``nc_64_cp_128``, ``tol_64_echo_40`` and 200 indoor packets, every
+       decision equal to the bit-exact model; the register commit check in
+       ``test-regs`` ``commit_check``
    * - 2
      - The S plateau is about 55 positions wide and F at the S argmax is
        mostly sidelobe, so the polarity test is a coin toss.
      - high
      - The polarity test uses the strongest path of LS1 and the same position
        one period later (see the second review, case 2).
-     - planned: ``test-timing`` weak first path with an echo 40 samples later,
-       and LS2 without the sign flip failing sync
+     - ``test-timing`` cases ``weak_first_echo_40`` (window inside the
+       ISI-free part of the prefix) and ``no_sign_flip`` (sync failure)
    * - 3
      - Back-to-back packets share one configuration snapshot, so the first
        packet's tail runs with the second packet's settings.
@@ -59,7 +61,8 @@ First review
        pins theta2 to the window edge.
      - high
      - One running sum, cleared once when the LS1 search opens.
-     - planned: ``test-timing`` at Nc 1 and 64, both CP values
+     - ``test-timing`` cases ``nc_1_cp_128``, ``nc_64_cp_64`` and
+       ``nc_64_cp_128``, S compared at every position of both searches
    * - 6
      - NCO corrections reach the FFT four to five symbols late, so the tracker
        counts the residual again and the loop is unstable above a gain of
@@ -136,8 +139,7 @@ Second review
      - No independent LS2 peak search. F is captured at exactly p1 + P, its
        sign is checked against F(p1), and its power must exceed a programmable
        fraction of the LS1 peak.
-     - planned: ``test-timing`` equal echoes at +8 and +40, and tol 16 with
-       the echo at +40
+     - ``test-timing`` cases ``equal_echoes_8_40`` and ``tol_16_echo_40``
    * - 3
      - The smoother removes the phase of an assumed channel centre, but the
        timing plateau is flat, so a window 20 samples off leaves 0.245 rad per
