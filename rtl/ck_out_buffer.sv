@@ -194,11 +194,12 @@ module ck_out_buffer
     if (!rst_n) begin
       end_mark <= '0;
     end else begin
+      // Let the fetch of a symbol end consume a mark raised in the same cycle
       for (int slot = 0; slot < 2; slot++) begin
-        if (mark_ram && newest_slot == slot[0]) begin
-          end_mark[slot] <= 1'b1;
-        end else if (fetch && fetch_end && fetch_slot == slot[0]) begin
+        if (fetch && fetch_end && fetch_slot == slot[0]) begin
           end_mark[slot] <= 1'b0;
+        end else if (mark_ram && newest_slot == slot[0]) begin
+          end_mark[slot] <= 1'b1;
         end
       end
     end
