@@ -1,0 +1,154 @@
+// Framer checker testbench
+
+module ck_framer_sva_tb;
+  import ck_pkg::*;
+
+  localparam int unsigned NUM_ANT = CK_CFG_BUILD.num_ant;
+  localparam int unsigned NUM_DECISIONS = 40;
+
+  logic clk;
+  logic rst_n;
+  ck_ctx_slots_t ctx_slots;
+  logic seq_abort;
+  logic dec_valid;
+  logic dec_ok;
+  logic dec_pkt;
+  logic [SIDX_W-1:0] dec_start_sidx;
+  logic slip_valid;
+  ck_slip_req_t slip_req;
+  logic slip_ack;
+  ck_slip_req_t slip_ack_req;
+  logic [PIDX_W-1:0] buf_wr_next_pidx;
+  logic buf_rd_en;
+  logic [PIDX_W-1:0] buf_rd_pidx;
+  ck_derot_pair_t [NUM_ANT-1:0] buf_rd_data;
+  logic [1:0][VER_W-1:0] buf_rd_ver;
+  logic buf_keep_valid;
+  logic [PIDX_W-1:0] buf_keep_pidx;
+  logic win_valid;
+  logic win_first;
+  ck_derot_pair_t [NUM_ANT-1:0] win_data;
+  ck_tag_t win_tag;
+  logic pkt_done;
+  logic pkt_done_pkt;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  ck_framer u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx_slots       (ctx_slots),
+      .seq_abort       (seq_abort),
+      .dec_valid       (dec_valid),
+      .dec_ok          (dec_ok),
+      .dec_pkt         (dec_pkt),
+      .dec_start_sidx  (dec_start_sidx),
+      .slip_valid      (slip_valid),
+      .slip_req        (slip_req),
+      .slip_ack        (slip_ack),
+      .slip_ack_req    (slip_ack_req),
+      .buf_wr_next_pidx(buf_wr_next_pidx),
+      .buf_rd_en       (buf_rd_en),
+      .buf_rd_pidx     (buf_rd_pidx),
+      .buf_rd_data     (buf_rd_data),
+      .buf_rd_ver      (buf_rd_ver),
+      .buf_keep_valid  (buf_keep_valid),
+      .buf_keep_pidx   (buf_keep_pidx),
+      .win_valid       (win_valid),
+      .win_first       (win_first),
+      .win_data        (win_data),
+      .win_tag         (win_tag),
+      .pkt_done        (pkt_done),
+      .pkt_done_pkt    (pkt_done_pkt)
+  );
+
+  ck_framer_sva u_sva (.*);
+
+  // Advance the input stream with gaps and serve reads with random data
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buf_wr_next_pidx <= '0;
+    end else if ($urandom_range(9) != 0) begin
+      buf_wr_next_pidx <= buf_wr_next_pidx + 1'b1;
+    end
+    buf_rd_data <= {NUM_ANT{$urandom()}};
+    buf_rd_ver <= 8'($urandom());
+  end
+
+  // Request slips for either packet bit at random
+  always @(posedge clk) begin
+    slip_valid <= $urandom_range(40) == 0;
+    slip_req <= 2'($urandom());
+  end
+
+  // Wait for a packet bit to have no window left to issue
+  task automatic wait_free(input logic packet);
+    while (u_sva.live[packet]) begin
+      @(posedge clk);
+    end
+    @(posedge clk);
+  endtask
+
+  initial begin
+    logic packet;
+    rst_n = 1'b0;
+    ctx_slots = '0;
+    seq_abort = 1'b0;
+    dec_valid = 1'b0;
+    dec_ok = 1'b0;
+    dec_pkt = 1'b0;
+    dec_start_sidx = '0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    packet = 1'b0;
+
+    // Give decisions for alternating packet bits, each with fresh settings
+    for (int decision = 0; decision < NUM_DECISIONS; decision++) begin
+      wait_free(packet);
+      ctx_slots[packet].cp_long <= 1'($urandom());
+      ctx_slots[packet].num_data <= SYM_CNT_W'($urandom_range(3, 1));
+      repeat ($urandom_range(600, 1)) @(posedge clk);
+      dec_valid <= 1'b1;
+      dec_ok <= $urandom_range(7) != 0;
+      dec_pkt <= packet;
+      dec_start_sidx <= SIDX_W'({buf_wr_next_pidx, 1'b0} - SIDX_W'($urandom_range(1200)));
+      @(posedge clk);
+      dec_valid <= 1'b0;
+
+      // Abort now and then, or reset once in mid-traffic
+      if ($urandom_range(9) == 0) begin
+        repeat ($urandom_range(900)) @(posedge clk);
+        seq_abort <= 1'b1;
+        @(posedge clk);
+        seq_abort <= 1'b0;
+      end
+      if (decision == NUM_DECISIONS / 2) begin
+        repeat ($urandom_range(900)) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+      if (decision % 10 == 9) begin
+        $display("framer_sva: %0d decisions, %0d windows, %0d slips for finished packets",
+                 decision + 1, u_sva.windows_seen, u_sva.stray_slips);
+      end
+      packet = !packet;
+    end
+
+    // Let the last windows leave
+    wait_free(1'b0);
+    wait_free(1'b1);
+    repeat (400) @(posedge clk);
+
+    if (u_sva.windows_seen < 50 || u_sva.stray_slips < 20) begin
+      $error("framer_sva: properties not exercised (%0d windows, %0d stray slips)",
+             u_sva.windows_seen, u_sva.stray_slips);
+    end
+    $display("framer_sva: done, %0d windows checked", u_sva.windows_seen);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,21 @@
+# package: NUM_PILOTS=4
+
+[tasks]
+enable_needs_pilots
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --ignore-assertions ck_pkg_formal.sv ck_regs.sv --top ck_regs
+read_slang ck_pkg_formal.sv ck_regs_formal.sv --top ck_regs_formal
+prep -top ck_regs_formal
+chtype -map $shiftx $shift
+chformal -assert -remove c:* c:enable_needs_pilots %d
+
+[files]
+rtl/ck_regs.sv
+dv/formal/regs/ck_regs_formal.sv
