@@ -10,6 +10,8 @@ include tools/tools.mk
 TESTS :=
 include $(sort $(wildcard dv/units/*/unit.mk))
 include $(wildcard dv/top/top.mk)
+include dv/formal/formal.mk
+TESTS += $(FORMAL_SVA_TESTS)
 
 .PHONY: all ci lint lint-verilator lint-slang test elab mutants synth clean $(TESTS)
 
@@ -50,7 +52,7 @@ mutants:
 	$(PYTHON) scripts/mutants.py run
 
 # Synthesize every shipped build at the slow corner (outside CI)
-CK_MACROS :=
+CK_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x32 fakeram7_128x64 fakeram_256x64
 synth:
 	@for build in $(BUILDS); do \
 	  echo "synth: $$build"; \
