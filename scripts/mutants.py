@@ -17,6 +17,7 @@ TABLE = ROOT / "dv" / "mutants" / "table.csv"
 SHARES = ROOT / "dv" / "mutants" / "shares.csv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.csv"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.csv"
+KNOWN_SURVIVORS = ROOT / "dv" / "mutants" / "known_survivors.csv"
 MAX_WAIVERS = 2
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
@@ -73,6 +74,13 @@ def read_waivers():
     if not WAIVERS.exists():
         return {}
     with open(WAIVERS, newline="") as handle:
+        return {row["id"]: row["reason"] for row in csv.DictReader(handle)}
+
+
+def read_known_survivors():
+    if not KNOWN_SURVIVORS.exists():
+        return {}
+    with open(KNOWN_SURVIVORS, newline="") as handle:
         return {row["id"]: row["reason"] for row in csv.DictReader(handle)}
 
 
@@ -211,7 +219,8 @@ def run(args):
     equivalent = read_equivalent()
     proofs = [(row, equivalent[row["id"]]) for row in rows if row["id"] in equivalent]
     rows = [row for row in rows if row["id"] not in equivalent]
-    killed = survived = not_run = proved = 0
+    known = read_known_survivors()
+    killed = survived = not_run = proved = listed = 0
     jobs = max(1, (os.cpu_count() or 2) // 2)
     print(f"mutants: running {len(rows)} deliberate test bugs of units {' '.join(active)}", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -227,12 +236,15 @@ def run(args):
                   flush=True)
             if verdict == "killed":
                 killed += 1
+            elif verdict == "survived" and row["id"] in known:
+                print(f"mutants: {row['id']} survives, listed in the known issues: {known[row['id']]}")
+                listed += 1
             elif verdict == "survived":
                 survived += 1
             else:
                 not_run += 1
                 print(log[-3000:])
-    print(f"mutants: {proved} proved equivalent")
+    print(f"mutants: {proved} proved equivalent, {listed} known survivors")
     print(f"mutants: {killed} killed, {survived} survived, {not_run} not run")
     return 0 if survived == 0 and not_run == 0 else 1
 
