@@ -71,6 +71,9 @@ def main():
         role = "target" if profile in TARGETED else "reported"
         text = f"within {measure.TARGET_EVM_GAP_DB} dB: {measure.verdict(gap <= measure.TARGET_EVM_GAP_DB)}" \
             if profile in TARGETED else "reported only"
+        if totals["failed"]:
+            reasons = {reason: totals["reasons"].count(reason) for reason in sorted(set(totals["reasons"]))}
+            print(f"{profile}: packets without a full set of symbols, by reason: {reasons}")
         print(f"evm figure ({profile}, {role}): fixed {fixed:.2f} dB, float {ideal:.2f} dB, gap {gap:.2f} dB, "
               f"{totals['failed']} packets failed, {text}")
     if computed == 0:

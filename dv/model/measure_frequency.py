@@ -46,7 +46,7 @@ def main():
         # Compare the increments in force with the true offset
         packet_result = result.packets[0]
         coarse.append(offset - increment_hz(packet_result.incr))
-        final = packet_result.incr + packet_result.estimate.delta
+        final = packet_result.incr - packet_result.estimate.delta
         corrected.append(offset - increment_hz(final))
         measure.progress(index + 1, args.packets, f"failed {failed}")
 

@@ -20,7 +20,7 @@ def require_model():
     """Fail with a clear reason when the model's receiver cannot give expected values."""
     if MODEL_ERROR is not None:
         raise AssertionError(f"cannot compute expected values: {MODEL_ERROR}")
-    for name in ("receive", "prepare", "acquire", "_run_packet", "RxConfig"):
+    for name in ("receive", "receive_packets", "RxConfig"):
         if not hasattr(rx, name):
             raise AssertionError(f"cannot compute expected values: ck_model.rx has no {name}")
 
@@ -96,34 +96,10 @@ def expected_single(samples, tables, config):
 
 
 def expected_sequence(samples, tables, configs):
-    """Receive packets with their own committed settings, one config per detected packet.
-
-    This follows the loop of the model's receiver, taking the next config at
-    each detection, because the settings of a packet are copied at its trigger.
-    """
+    """Receive packets with their own committed settings, one config per detected packet."""
     require_model()
-    masked, metrics = rx.prepare(samples, tables, configs[0])
-    norm = rx.normalizer(tables.pilot_bins)
-    expected = Expected(beats=[], packets=[], events=[], configs=[])
-    search = 0
-    last_issue = None
-    for config in configs:
-        events, packet, first, decision_cycle = rx.acquire(masked, tables, config, metrics, search)
-        expected.events.extend(events)
-        if packet is None:
-            break
-        expected.packets.append(packet)
-        expected.configs.append(config)
-        if not packet.decision.ok:
-            expected.events.append(("sync_fail", packet.decision.start))
-            search = 2 * (decision_cycle + 1 - rx.INPUT_LATENCY)
-            continue
-        last_issue = rx._run_packet(masked, tables, config, norm, packet, first, decision_cycle, last_issue)
-        expected.beats.extend(packet.beats)
-        end = packet.decision.start + (config.num_data + 2) * config.period + rx.packet_slip_total(packet)
-        expected.events.append(("pkt_end", end))
-        search = 2 * ((end - 1) >> 1) + 4
-    return expected
+    result = rx.receive_packets(samples, tables, configs)
+    return Expected(beats=result.beats, packets=result.packets, events=result.events, configs=result.configs)
 
 
 def result_registers(packet, config):

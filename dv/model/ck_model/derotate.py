@@ -23,13 +23,14 @@ def phase_track(first, count, incr, changes=()):
     """Accumulate the 32-bit phase of samples first .. first + count - 1.
 
     changes lists (boundary, delta) pairs: from sample boundary on the
-    increment is raised by delta and the version advances by one.
+    increment is lowered by delta and the version advances by one. A delta
+    carries the measured frequency error, so the derotator subtracts it.
     """
     increment = np.full(count, int(wrap_unsigned(incr, 32)), np.int64)
     version = np.zeros(count, np.int64)
     for boundary, delta in sorted(changes):
         offset = max(0, boundary - first)
-        increment[offset:] = wrap_unsigned(increment[offset:] + delta, 32)
+        increment[offset:] = wrap_unsigned(increment[offset:] - delta, 32)
         version[offset:] = (version[offset:] + 1) % 16
     phase = np.cumsum(increment) % MOD32
     return Rotation(first=first, phase=phase, increment=increment, version=version)

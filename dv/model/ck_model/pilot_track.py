@@ -10,6 +10,12 @@ from .fixed import as_int, round_shift, saturate, wrap
 MOD32 = 1 << 32
 HALF_SAMPLE = 1 << 28
 ONE_SAMPLE = 1 << 29
+SLOPE_LIMIT = 1 << 30
+RATE_LIMIT = 1 << 28
+
+
+def clamp(value, limit):
+    return max(-limit, min(limit, int(value)))
 
 
 @dataclass
@@ -89,6 +95,8 @@ class SymbolTrack:
     slip_late: int = None
     dp: int = 0
     ds: int = 0
+    cycle: int = None
+    applied: bool = True
 
 
 @dataclass
@@ -127,7 +135,7 @@ class Tracker:
         l = int(self.slip_shift is not None and bool(slip_flag))
         php = (self.ph + self.fr - (self.nco.off if c else 0)) % MOD32
         frp = self.fr - (self.nco.fc if c else 0)
-        slp = int(saturate(self.sl + self.rt + (self.slip_shift if l else 0), 32)[0])
+        slp = clamp(self.sl + self.rt + (self.slip_shift if l else 0), SLOPE_LIMIT)
         if c:
             self.nco = None
         if l:
@@ -147,8 +155,8 @@ class Tracker:
         # Update both loops
         self.ph = (php + (dp << (16 - s.phase_gain))) % MOD32
         self.fr = int(wrap(frp + (dp << (16 - s.freq_gain)), 32))
-        self.sl = int(saturate(slp + ((ds << 14) >> s.slope_gain), 32)[0])
-        self.rt = int(saturate(self.rt + ((ds << 14) >> s.rate_gain), 32)[0])
+        self.sl = clamp(slp + ((ds << 14) >> s.slope_gain), SLOPE_LIMIT)
+        self.rt = clamp(self.rt + ((ds << 14) >> s.rate_gain), RATE_LIMIT)
         result = SymbolTrack(index=index, phase=int(round_shift(self.ph, 16)) % (1 << 16),
                              slope=int(saturate(round_shift(self.sl, 14), 16)[0]), dp=dp, ds=ds)
 

@@ -85,15 +85,27 @@ class PacketResult:
     overflow: list = field(default_factory=list)
     exponent: int = 0
     beats: list = field(default_factory=list)
+    end: int = None
+    rearm: int = None
 
 
 @dataclass
 class RxResult:
     events: list = field(default_factory=list)
     packets: list = field(default_factory=list)
+    configs: list = field(default_factory=list)
     beats: list = field(default_factory=list)
     stream: list = field(default_factory=list)
+    drops: list = field(default_factory=list)
+    early_end_lost: list = field(default_factory=list)
     saturated: list = field(default_factory=list)
+
+
+@dataclass
+class FramerState:
+    """Issue cycle and packet period of the latest window of any packet."""
+    last_issue: int = None
+    last_period: int = None
 
 
 def saturated_pairs(samples, ant_mask):
@@ -124,7 +136,7 @@ def _window_phase(rotation_first, incr, changes, start):
     version = np.zeros(fft.FFT_N, np.int64)
     for boundary, delta in changes:
         steps = np.maximum(0, n - max(boundary, rotation_first) + 1)
-        phase = phase + (int(wrap_unsigned(delta, 32)) * steps) % (1 << 32)
+        phase = phase - (int(wrap_unsigned(delta, 32)) * steps) % (1 << 32)
         version += n >= boundary
     return phase % (1 << 32), version % 16
 
@@ -207,63 +219,151 @@ def acquire(masked, tables, config, metrics, search=0):
     return events, packet, first, decision_cycle
 
 
-def receive(samples, tables, config):
+def receive(samples, tables, config, ready=None, enable=None):
     """Receive every packet of a capture of 12-bit samples, one row per antenna.
 
     Sample n of every row is taken in the sample cycle that carries pair
-    n >> 1, with the input valid high in every cycle from reset on.
+    n >> 1, with the input valid high in every cycle from reset on. Every
+    packet is received with the one configuration given.
     """
-    masked, metrics = prepare(samples, tables, config)
+    return receive_packets(samples, tables, [config], ready=ready, enable=enable)
+
+
+def receive_packets(samples, tables, configs, ready=None, enable=None):
+    """Receive a capture with one committed configuration per packet.
+
+    Packet i, counted over the acquisitions that reach a fine-timing
+    decision, is detected and run with configs[i]. The last configuration
+    stays committed for every later packet. ready and enable give
+    m_axis_tready and enable per cycle, as a sequence indexed by cycle or a
+    dict, high where absent. Cycle c is the cycle in which the antenna ports
+    carry pair c. Enable acts on the symbol buffer only.
+    """
+    configs = list(configs)
+    count = np.atleast_2d(np.asarray(samples)).shape[1]
     norm = normalizer(tables.pilot_bins)
-    result = RxResult(saturated=saturated_pairs(samples, config.ant_mask))
+    result = RxResult(saturated=saturated_pairs(samples, configs[0].ant_mask))
+    prepared = {}
+    framer = FramerState()
     search = 0
-    last_issue = None
-    period = config.period
 
     while True:
+        config = configs[min(len(result.packets), len(configs) - 1)]
+        key = (config.ant_mask, repr(config.detect))
+        if key not in prepared:
+            prepared[key] = prepare(samples, tables, config)
+        masked, metrics = prepared[key]
+
+        # Acquire the next packet
         events, packet, first, decision_cycle = acquire(masked, tables, config, metrics, search)
         result.events.extend(events)
         if packet is None:
-            return _deliver(result)
+            break
         result.packets.append(packet)
+        result.configs.append(config)
         decision = packet.decision
         if not decision.ok:
             result.events.append(("sync_fail", decision.start))
             search = 2 * (decision_cycle + 1 - INPUT_LATENCY)
             continue
 
-        last_issue = _run_packet(masked, tables, config, norm, packet, first, decision_cycle, last_issue)
+        # Run it and re-arm once its last sample has entered
+        _run_packet(masked, tables, config, norm, packet, first, decision_cycle, framer)
         result.beats.extend(packet.beats)
-        end = decision.start + (config.num_data + 2) * period + packet_slip_total(packet)
-        result.events.append(("pkt_end", end))
-        if end > masked.shape[1]:
-            return _deliver(result)
-        search = 2 * ((end - 1) >> 1) + 4
+        packet.end, packet.rearm = packet_end(packet, config, decision_cycle)
+        if packet.end > count:
+            break
+        result.events.append(("pkt_end", packet.end))
+        search = 2 * (packet.rearm - INPUT_LATENCY)
+
+    return _deliver(result, ready, enable)
 
 
-def _deliver(result):
-    """Pass the beats through the symbol buffer with the stream always ready."""
-    if result.beats:
-        arrivals = {beat["cycle"]: beat for beat in result.beats}
-        transfers, _, _ = out_buffer.run(arrivals, max(arrivals) + out_buffer.SYMBOL + 8)
-        result.stream = [(cycle, beat) for cycle, beat, _ in transfers]
+def _low_cycles(pattern):
+    """Cycles in which a per-cycle pattern, a sequence or a dict, is low."""
+    if pattern is None:
+        return []
+    items = pattern.items() if isinstance(pattern, dict) else enumerate(pattern)
+    return [cycle for cycle, level in items if not level]
+
+
+def _deliver(result, ready=None, enable=None):
+    """Pass the beats through the symbol buffer under the ready and enable patterns."""
+    if not result.beats:
+        return result
+    arrivals = {beat["cycle"]: beat for beat in result.beats}
+    stalled = _low_cycles(ready)
+    disabled = _low_cycles(enable)
+    cycles = max([max(arrivals)] + stalled + disabled) + 2 * out_buffer.DEPTH + 8
+    transfers, drops, lost = out_buffer.run(arrivals, cycles, ready=dict.fromkeys(stalled, False),
+                                            enable=dict.fromkeys(disabled, False))
+    result.stream = [(cycle, dict(beat, early_end=early_end)) for cycle, beat, early_end in transfers]
+    result.drops = drops
+    result.early_end_lost = lost
     return result
+
+
+def packet_end(packet, config, decision_cycle):
+    """Re-arm index R and the cycle of ``rearm``.
+
+    The sequencer steps a bound from dec_start_sidx + backoff + 512 one period
+    at a time, num_data + 1 times, each step in a cycle in which the input has
+    passed the bound, and re-arms in the cycle after the final bound R is
+    passed. R counts the slips acknowledged at least one cycle before that.
+    """
+    period = config.period
+    base = packet.decision.start + config.timing.backoff + fft.FFT_N
+
+    def passed(bound):
+        return smp_cycle(bound - 1) + 1
+
+    slips = [(cycle, 1 if late else -1) for cycle, late, _ in packet.slips]
+    moved = sum(step for _, step in slips)
+    while True:
+        cycle = decision_cycle
+        for j in range(config.num_data + 1):
+            cycle = max(cycle + 1, passed(base + j * period))
+        end = base + (config.num_data + 1) * period + moved
+        final = max(cycle + 1, passed(end))
+        counted = sum(step for accepted, step in slips if accepted + 1 <= final - 1)
+        if counted == moved:
+            return end, final + 1
+        moved = counted
 
 
 def packet_slip_total(packet):
     return sum(1 if late else -1 for _, late, _ in packet.slips)
 
 
-def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, last_issue):
+def pilot_entry_cycles(arrivals, complete, released=None):
+    """Cycles in which held data pilots enter the angle measurement.
+
+    A pilot is released one cycle after it arrives, one cycle after the pilot
+    before it, and not before the estimate set is complete; it enters one
+    cycle after its release. Returns the entries and the last release.
+    """
+    entries = []
+    for arrival in arrivals:
+        release = max(arrival + 1, complete)
+        if released is not None:
+            release = max(release, released + 1)
+        entries.append(release + 1)
+        released = release
+    return entries, released
+
+
+def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, framer):
     """Issue the windows of one packet and run them through the units below the framer."""
     period = config.period
     decision = packet.decision
     count = config.num_data + 2
-    boundaries = [decision.start + k * period for k in range(count + 1)]
+    boundaries = [decision.start + k * period for k in range(count)]
     corrections = []
     pending_slips = []
     offset = 0
     ls1 = None
+    complete = None
+    released = None
     tracker = Tracker(settings=config.track, norm=norm, pilot_bins=tables.pilot_bins)
     tracker.settings.cp_long = config.cp_long
     tracker.settings.ant_mask = config.ant_mask
@@ -277,8 +377,8 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, la
             start = decision.start + k * period + offset
             last_pair = (start + fft.FFT_N - 1) >> 1
             issue = max(decision_cycle + 2, rot_cycle(last_pair) + 2)
-            if last_issue is not None:
-                issue = max(issue, last_issue + period // 2)
+            if framer.last_issue is not None:
+                issue = max(issue, framer.last_issue + framer.last_period // 2)
             due = [slip for slip in pending_slips if slip[0] < issue]
             if not due:
                 break
@@ -293,9 +393,10 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, la
             issue = max(issue, rot_cycle(last_pair) + 2)
             if not [slip for slip in pending_slips if slip[0] < issue]:
                 break
-        last_issue = issue
         if start + fft.FFT_N > samples.shape[1]:
             break
+        framer.last_issue = issue
+        framer.last_period = period
 
         # Derotate and transform the window of every antenna
         changes = _landed(corrections, boundaries)
@@ -322,30 +423,33 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, la
             cycle = ready + CHEST_CORRECTION_LATENCY
             corrections.append((cycle, packet.estimate.delta))
             tracker.start(packet.estimate.delta)
+            complete = cycle + 1
             continue
 
-        # Track the pilots of a data symbol
+        # Track the pilots of a data symbol once the estimate set is complete
         pilots = np.mod(tables.pilot_bins, 512)
         h_re = packet.estimate.h_re[:, pilots]
         h_im = packet.estimate.h_im[:, pilots]
         theta = pilot_angles(spectrum.re[:, pilots], spectrum.im[:, pilots], h_re, h_im,
                              tables.pilot_qpsk, config.ant_mask)
         track = tracker.step(tag.index, theta, tag.version, tag.slip)
+        entries, released = pilot_entry_cycles(pilot_exit_cycles(tables.pilot_mask, output), complete, released)
+        track.cycle = entries[-1] + TRACK_RESULT_LATENCY
         packet.tracks.append(track)
-        last_pilot = pilot_exit_cycles(tables.pilot_mask, output)[-1]
         if track.correction is not None:
-            corrections.append((last_pilot + TRACK_CORRECTION_LATENCY, track.correction))
+            corrections.append((entries[-1] + TRACK_CORRECTION_LATENCY, track.correction))
         if track.slip_late is not None:
-            pending_slips.append((last_pilot + TRACK_RESULT_LATENCY, track.slip_late))
+            pending_slips.append((track.cycle, track.slip_late))
 
-        # Equalize and pack the beats
+        # Equalize with the tracker result present before the pass
+        track.applied = track.cycle <= ready + PASS_DELAY - 1
         symbol = equalize.equalize(spectrum.re, spectrum.im, packet.estimate.h_re, packet.estimate.h_im,
-                                   tables.pilot_mask, config.eq, track.phase, track.slope,
-                                   spectrum.exponent)
+                                   tables.pilot_mask, config.eq, track.phase if track.applied else 0,
+                                   track.slope if track.applied else 0, spectrum.exponent)
         packet.symbols.append(symbol)
+
+        # Pack the beats
         first_pair = ready + PASS_DELAY + CH_RD_LATENCY + EQUALIZE_LATENCY
         for beat, pair in zip(equalize.beats(symbol, tag.index == 0, tag.last), beat_pairs(symbol.bins)):
             beat["cycle"] = first_pair + pair + 1
             packet.beats.append(beat)
-
-    return last_issue

@@ -83,3 +83,40 @@ def test_disable_mid_packet():
     transfers, drops, lost = out_buffer.run(arrivals, 3000, enable=enable)
     assert len(transfers) == 2 * 192 and not any(t[2] for t in transfers)
     assert lost == [cut + 1]
+
+
+def longest_from(start, period, beats, arrivals, cycles, limit):
+    """Longest stall from one start cycle that drops nothing, searched by halving."""
+    low, high = 0, limit
+    while low < high:
+        middle = (low + high + 1) // 2
+        ready = {cycle: False for cycle in range(start, start + middle)}
+        _, drops, _ = out_buffer.run(arrivals, cycles, ready=ready)
+        if drops:
+            high = middle - 1
+        else:
+            low = middle
+    return low
+
+
+def test_stall_bound_from_any_start():
+    for period, any_start, from_visible in ((288, 374, 376), (320, 438, 440)):
+        beats = packet_beats(4, 6)
+        arrivals, positions = schedule(beats, 10, period)
+        visible = 10 + period + positions[191] + 1
+        cycles = 10 + 4 * period + 1200
+
+        # Check the stated figure at every start over one symbol period
+        worst = None
+        for start in range(visible - period, visible):
+            ready = {cycle: False for cycle in range(start, start + any_start)}
+            _, drops, _ = out_buffer.run(arrivals, cycles, ready=ready)
+            assert not drops, f"period {period}: a {any_start}-cycle stall from cycle {start} drops"
+            if worst is None:
+                longer = {cycle: False for cycle in range(start, start + any_start + 1)}
+                if out_buffer.run(arrivals, cycles, ready=longer)[1]:
+                    worst = start
+        print(f"period {period}: {any_start} cycles from any start lose nothing, "
+              f"one more drops from cycle {worst} ({worst - visible} from the visible cycle)")
+        assert worst is not None
+        assert longest_from(visible, period, beats, arrivals, cycles, 600) == from_visible

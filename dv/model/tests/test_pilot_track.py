@@ -85,3 +85,52 @@ def test_corrections_and_slips_are_requested():
     assert len(corrections) == 1
     assert 0 < corrections[0] <= full
     assert slips == [0]
+
+
+def predicted_angles(tracker, k):
+    """Pilot angles that the tracker predicts for its next symbol, from the document's formulas."""
+    php = (tracker.ph + tracker.fr) % (1 << 32)
+    slp = max(-(1 << 30), min(1 << 30, tracker.sl + tracker.rt))
+    phq = ((php + (1 << 15)) >> 16) % (1 << 16)
+    slq = max(-32768, min(32767, (slp + (1 << 13)) >> 14))
+    return ((phq * 256 + 128 + slq * k) % (1 << 24)) >> 8
+
+
+def test_slope_and_rate_are_clamped():
+    tables = air.make_tables()
+    norm = pilot_track.normalizer(tables.pilot_bins)
+    k = pilot_track.signed_bins(tables.pilot_bins)
+    settings = TrackSettings(phase_gain=1, freq_gain=3, slope_gain=0, rate_gain=0, nco_en=0, slip_en=0)
+    tracker = Tracker(settings=settings, norm=norm, pilot_bins=tables.pilot_bins)
+    for sign in (1, -1):
+        tracker.start(0)
+        tracker.sl = sign * ((1 << 30) - 100)
+        tracker.rt = sign * ((1 << 28) - 100)
+
+        # Add a slope residual of the same sign on top of the prediction
+        for index in range(3):
+            theta = predicted_angles(tracker, k) + sign * 20 * (k - np.mean(k)).astype(np.int64) // 16
+            tracker.step(index, theta, nco_ver=0, slip_flag=False)
+            print(f"sign {sign}, symbol {index}: slope {tracker.sl}, rate {tracker.rt}")
+            assert tracker.sl == sign * (1 << 30) and tracker.rt == sign * (1 << 28)
+
+
+def test_estimator_delta_is_saturated_at_start():
+    tables = air.make_tables()
+    norm = pilot_track.normalizer(tables.pilot_bins)
+    tracker = Tracker(settings=TrackSettings(), norm=norm, pilot_bins=tables.pilot_bins)
+    tracker.start(5_000_000)
+    assert tracker.fr == ((1 << 21) - 1) * 576
+    assert tracker.nco.fc == tracker.fr and tracker.nco.off == ((1 << 21) - 1) * 511 >> 1
+
+
+def test_pilots_wait_for_the_estimate_set():
+    from ck_model import rx
+
+    # Two pilots before the set is complete, one after
+    entries, released = rx.pilot_entry_cycles([100, 101, 300], complete=239)
+    assert entries == [240, 241, 302] and released == 301
+    entries, _ = rx.pilot_entry_cycles([236, 237, 238, 239, 240], complete=239)
+    assert entries == [240, 241, 242, 243, 244]
+    entries, _ = rx.pilot_entry_cycles([600, 601], complete=239, released=released)
+    assert entries == [602, 603]

@@ -96,3 +96,165 @@ def test_dead_antenna_in_four():
         ideal = float_rx.evm_db(float_rx.float_receive(capture, packet, tables), packet.data)
         print(f"dead antenna ({mode}): EVM fixed {fixed:.2f} dB, float {ideal:.2f} dB")
         assert fixed < ideal + 1.5
+
+
+def single_capture(num_data, cp=64, tail=1500, seed="test/rx/end"):
+    tables = air.make_tables()
+    packet = air.transmit(tables, num_data, cp=cp, lead=700, tail=tail, seed=seed)
+    capture = channel.receive(packet, profile="short", snr_db=30.0, offset_hz=1e6, seed=seed)
+    return tables, capture.samples
+
+
+def test_packet_ends_after_the_last_data_body():
+    tables, samples = single_capture(3)
+    config = settings(3)
+    result = rx.receive(samples, tables, config)
+    packet = result.packets[0]
+    slips = rx.packet_slip_total(packet)
+    expected = packet.decision.start + config.timing.backoff + 512 + 4 * 576 + slips
+    print(f"LS1 window at {packet.decision.start}, packet end {packet.end}, {slips} slips")
+    assert packet.end == expected
+    assert ("pkt_end", expected) in result.events
+    last = packet.windows[-1]
+    assert last.last and last.start + 511 == expected - 1 - config.timing.backoff
+    assert packet.rearm == rx.smp_cycle(expected - 1) + 2
+
+
+def test_no_packet_end_beyond_the_capture():
+    tables, samples = single_capture(3)
+    config = settings(3)
+    end = rx.receive(samples, tables, config).packets[0].end
+
+    # Cut the capture one sample before the last one the packet needs
+    short = rx.receive(samples[:, :end - 1], tables, config)
+    print(f"packet end {end}, events of the cut capture {short.events}")
+    assert not [event for event in short.events if event[0] == "pkt_end"]
+    assert len(short.beats) == 3 * 192
+    exact = rx.receive(samples[:, :end], tables, config)
+    assert ("pkt_end", end) in exact.events
+
+
+def test_late_decision_rearms_one_bound_per_cycle():
+    tables, samples = single_capture(0, tail=2000)
+    config = settings(0)
+    packet = rx.receive(samples, tables, config).packets[0]
+    decision_cycle = packet.windows[0].issue - 2
+    print(f"decision in cycle {decision_cycle}, end sample {packet.end} in cycle {rx.smp_cycle(packet.end - 1)}, "
+          f"rearm in cycle {packet.rearm}")
+    assert packet.rearm == max(rx.smp_cycle(packet.end - 1) + 2, decision_cycle + 3)
+
+
+def test_window_spacing_follows_the_previous_packet_period():
+    tables, samples = single_capture(1)
+    config = settings(1)
+    masked, metrics = rx.prepare(samples, tables, config)
+    _, packet, first, decision_cycle = rx.acquire(masked, tables, config, metrics)
+    norm = rx.normalizer(tables.pilot_bins)
+    issues = {}
+    for previous_period in (576, 640):
+        record = rx.PacketResult(trigger=packet.trigger, fall=packet.fall, angle=packet.angle, incr=packet.incr,
+                                 decision=packet.decision)
+        framer = rx.FramerState(last_issue=decision_cycle, last_period=previous_period)
+        rx._run_packet(masked, tables, config, norm, record, first, decision_cycle, framer)
+        issues[previous_period] = record.windows[0].issue
+    print(f"decision in cycle {decision_cycle}, LS1 issued in {issues}")
+    assert issues == {576: decision_cycle + 288, 640: decision_cycle + 320}
+
+
+def test_one_configuration_per_packet():
+    tables = air.make_tables()
+    long_cp = settings(3)
+    long_cp.cp_long = 1
+    long_cp.timing.search_len = 640 - 48 - 32
+    short_cp = settings(2)
+    first = air.transmit(tables, 3, cp=128, lead=700, tail=300, seed="test/rx/configs", packet=1)
+    second = air.transmit(tables, 2, cp=64, lead=0, tail=1500, seed="test/rx/configs", packet=2)
+    samples = np.concatenate([first.samples, second.samples])
+    stream = channel.quantize(channel.add_noise(samples, 30.0, first.rms, np.random.default_rng(43)))
+    result = rx.receive_packets(stream[None, :], tables, [long_cp, short_cp])
+    print(f"packets {[len(p.symbols) for p in result.packets]}, events {result.events}")
+    assert result.configs == [long_cp, short_cp]
+    assert [len(p.symbols) for p in result.packets] == [3, 2]
+    assert len(result.beats) == 5 * 192
+    starts = [np.diff([w.start for w in p.windows]) for p in result.packets]
+    assert set(starts[0]) <= {639, 640, 641} and set(starts[1]) <= {575, 576, 577}
+    issues = [w.issue for p in result.packets for w in p.windows]
+    assert np.all(np.diff(issues) >= 288)
+    assert [len(p.windows) for p in result.packets] == [5, 4]
+
+    # A single configuration gives what receive gives
+    alone = rx.receive(stream[None, :], tables, short_cp)
+    again = rx.receive_packets(stream[None, :], tables, [short_cp])
+    assert [b["lanes"] for b in alone.beats] == [b["lanes"] for b in again.beats]
+
+
+def test_stream_under_stall_and_disable():
+    tables, samples = single_capture(6, seed="test/rx/stream")
+    config = settings(6)
+    clean = rx.receive(samples, tables, config)
+    beats = clean.beats
+    assert [beat for _, beat in clean.stream] == beats and not clean.drops
+
+    # Stall for 1,200 cycles from the first beat
+    begin = beats[0]["cycle"]
+    ready = np.ones(begin + 3000, int)
+    ready[begin:begin + 1200] = 0
+    stalled = rx.receive(samples, tables, config, ready=ready)
+    delivered = [beat for _, beat in stalled.stream]
+    print(f"stall: {len(delivered)} beats, drops in cycles {stalled.drops}")
+    assert len(stalled.drops) == 1 and len(delivered) % 192 == 0 and 0 < len(delivered) < len(beats)
+    assert [beat["early_end"] for beat in delivered] == [False] * (len(delivered) - 1) + [True]
+    assert all(cycle >= begin + 1200 for cycle, _ in stalled.stream)
+
+    # Clear enable while the second symbol's last beat waits, then after it is presented
+    second_last = beats[2 * 192 - 1]["cycle"]
+    for delay, marked in ((150, True), (250, False)):
+        enable = {cycle: False for cycle in range(second_last + delay, second_last + 3000)}
+        cut = rx.receive(samples, tables, config, enable=enable)
+        delivered = [beat for _, beat in cut.stream]
+        print(f"disable {delay} cycles after the second symbol: {len(delivered)} beats, "
+              f"early end lost in cycles {cut.early_end_lost}")
+        assert len(delivered) == 2 * 192
+        assert [beat["early_end"] for beat in delivered] == [False] * 383 + [marked]
+        assert cut.early_end_lost == ([] if marked else [second_last + delay + 1])
+
+
+def test_corrections_keep_the_loop_bounded():
+    tables = air.make_tables()
+    config = settings(24)
+    packet = air.transmit(tables, 24, modulation="16qam", lead=700, tail=1500, seed="test/rx/loop")
+    capture = channel.receive(packet, profile="awgn", snr_db=30.0, offset_hz=3.1e6, seed="test/rx/loop")
+    received = rx.receive(capture.samples, tables, config).packets[0]
+    phases = np.array([track.phase for track in received.tracks])
+    wrapped = (phases + 32768) % 65536 - 32768
+    corrections = [track.correction for track in received.tracks if track.correction is not None]
+    print(f"estimator delta {received.estimate.delta}, tracker corrections {corrections}, "
+          f"common phase from {wrapped.min()} to {wrapped.max()} in 2^-16 turn")
+    assert all(track.applied for track in received.tracks)
+    assert np.abs(wrapped[4:]).max() < 2048
+
+    # Compare the increment left after every correction with the true offset
+    final = received.incr - received.estimate.delta - sum(corrections)
+    left = 3.1e6 + final / 2 ** 32 * air.SAMPLE_RATE
+    print(f"offset left after the corrections {left:.0f} Hz")
+    assert abs(left) < 1000
+    fixed = float_rx.evm_db(scaled(received, config), packet.data)
+    ideal = float_rx.evm_db(float_rx.float_receive(capture, packet, tables), packet.data)
+    print(f"EVM fixed {fixed:.2f} dB, float {ideal:.2f} dB")
+    assert fixed < ideal + 1.0
+
+
+def test_slips_move_the_windows_and_the_packet_end():
+    tables = air.make_tables()
+    config = settings(16)
+    packet = air.transmit(tables, 16, lead=700, tail=1500, seed="test/rx/slips")
+    capture = channel.receive(packet, profile="awgn", snr_db=30.0, ppm=250.0, seed="test/rx/slips")
+    received = rx.receive(capture.samples, tables, config).packets[0]
+    moved = rx.packet_slip_total(received)
+    offsets = [w.start - received.decision.start - k * 576 for k, w in enumerate(received.windows)]
+    print(f"slips {received.slips}, window offsets {offsets}, packet end {received.end}")
+    assert received.slips and moved != 0
+    assert offsets[-1] == moved
+    assert all(w.slip == (k in [s[2] for s in received.slips]) for k, w in enumerate(received.windows))
+    base = received.decision.start + config.timing.backoff + 512 + 17 * 576
+    assert received.end == base + moved
