@@ -12,11 +12,12 @@ from .fixed import as_int, wrap_unsigned
 from .timing import TimingSettings
 from .pilot_track import Tracker, TrackSettings, normalizer, pilot_angles
 
-# Cycle offsets of the units, counted from a pair on the antenna ports
+# Cycle offsets of the units: the input stage's from the antenna ports, the
+# detector's and derotator's from the pair on smp_*, as their sections count them
 INPUT_LATENCY = 2
 DEROTATE_LATENCY = 13
-DETECT_EVENT_LATENCY = 20
-DETECT_ACQ_LATENCY = 42
+DETECT_EVENT_LATENCY = 22
+DETECT_ACQ_LATENCY = 44
 TIMING_S_LATENCY = 32
 TIMING_CHECK_LATENCY = 24
 TIMING_OPEN_SLACK = 10
