@@ -277,7 +277,7 @@ module ck_chest_tb;
       $fwrite(pil_file, "%0d %0d %0d %0d %0d", cycle, pil_index, pil_tag.pkt, pil_tag.kind,
               pil_tag.index);
       for (int unsigned a = 0; a < NUM_ANT; a++) begin
-        $fwrite(pil_file, " %0d %0d", pil_data[a].re, pil_data[a].im);
+        $fwrite(pil_file, " %0d %0d", int'(pil_data[a].re), int'(pil_data[a].im));
       end
       $fwrite(pil_file, "\n");
     end
@@ -295,12 +295,12 @@ module ck_chest_tb;
     if (pilh_valid) begin
       $fwrite(pilh_file, "%0d %0d", cycle, pilh_index);
       for (int unsigned a = 0; a < NUM_ANT; a++) begin
-        $fwrite(pilh_file, " %0d %0d", pilh_data[a].re, pilh_data[a].im);
+        $fwrite(pilh_file, " %0d %0d", int'(pilh_data[a].re), int'(pilh_data[a].im));
       end
       $fwrite(pilh_file, "\n");
     end
     if (corr_valid) begin
-      $fwrite(corr_file, "%0d %0d %0d\n", cycle, corr.pkt, corr.delta);
+      $fwrite(corr_file, "%0d %0d %0d\n", cycle, corr.pkt, int'(corr.delta));
     end
     if (chest_done) begin
       $fwrite(done_file, "%0d %0d\n", cycle, chest_pkt);
@@ -309,7 +309,7 @@ module ck_chest_tb;
       $fwrite(eq_file, "%0d %0d", eq_pending_symbol[READ_LATENCY], eq_pending_pair[READ_LATENCY]);
       for (int unsigned a = 0; a < NUM_ANT; a++) begin
         for (int unsigned e = 0; e < 2; e++) begin
-          $fwrite(eq_file, " %0d %0d", eq_rd_data[a][e].re, eq_rd_data[a][e].im);
+          $fwrite(eq_file, " %0d %0d", int'(eq_rd_data[a][e].re), int'(eq_rd_data[a][e].im));
         end
       end
       $fwrite(eq_file, "\n");
@@ -318,7 +318,7 @@ module ck_chest_tb;
       $fwrite(ch_file, "%0d %0d", cycle, ch_pending_pair[READ_LATENCY]);
       for (int unsigned a = 0; a < NUM_ANT; a++) begin
         for (int unsigned e = 0; e < 2; e++) begin
-          $fwrite(ch_file, " %0d %0d", ch_rd_data[a][e].re, ch_rd_data[a][e].im);
+          $fwrite(ch_file, " %0d %0d", int'(ch_rd_data[a][e].re), int'(ch_rd_data[a][e].im));
         end
       end
       $fwrite(ch_file, "\n");

@@ -202,8 +202,8 @@ module ck_equalize_tb
         if (beat_valid) begin
           $fwrite(out_file, "B %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
                   beat_pkt, beat.last, beat.user.pkt_first, beat.user.pkt_last,
-                  beat.user.early_end, beat.data[0].i, beat.data[0].q, beat.data[0].weight,
-                  beat.data[1].i, beat.data[1].q, beat.data[1].weight, 0);
+                  beat.user.early_end, int'(beat.data[0].i), int'(beat.data[0].q), beat.data[0].weight,
+                  int'(beat.data[1].i), int'(beat.data[1].q), beat.data[1].weight, 0);
         end
         if (eq_rd_en || ch_rd_en) begin
           $fwrite(out_file, "R %0d %0d %0d %0d %0d %0d\n", cycle, eq_rd_en, eq_rd_slot, eq_rd_pair,
