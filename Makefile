@@ -11,6 +11,8 @@ TESTS :=
 include $(sort $(wildcard dv/units/*/unit.mk))
 include $(wildcard dv/top/top.mk)
 include dv/formal/formal.mk
+include dv/model/measure.mk
+include dv/coverage.mk
 TESTS += $(FORMAL_SVA_TESTS)
 
 .PHONY: all ci lint lint-verilator lint-slang test elab mutants synth clean $(TESTS)

@@ -96,10 +96,18 @@ enabled and ``ant_valid`` is high for every antenna in the active antenna
 mask. When the valids of the active antennas disagree, the cycle is not a
 sample cycle, the valid-mismatch counter counts it and the sticky
 ``VALID_MISMATCH`` status bit is set. Only sample cycles advance the detector,
-the derotator's phase and the alignment buffer's write side, so gaps in the
-input stretch time but never change results. Everything from the framer on is
-paced by the framer, so a packet drains completely even when the input stops
-after its last sample.
+the derotator's phase and the alignment buffer's write side. Everything from
+the framer on is paced by the framer, so a packet drains completely even when
+the input stops after its last sample.
+
+Gaps in the input stretch time. Three rules are counted in clock cycles
+rather than samples, so gaps between the relevant samples can change the
+output: the first sample that the derotator turns with a new coarse increment
+is the first one presented after ``acq_valid``, an NCO correction lands at
+the first window start that the derotator reaches after it, and fine timing
+reports a late opening when the plateau fall arrives too many cycles after
+the first searched position. Without gaps the output is exactly that of the
+arithmetic specification.
 
 A sample whose I or Q part is -2048 or +2047 is saturated. Each antenna's
 saturation counter counts sample cycles in which at least one of its two

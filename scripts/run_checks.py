@@ -10,6 +10,13 @@ import time
 SIM_LINE = re.compile(r"^(?:sim: )?([\w.-]+): (\d+) passed, (\d+) failed(?:, (\d+) known)?\b")
 PYTEST_LINE = re.compile(r"^=+ (.*) in [0-9.]+s.*=+$")
 MUTANT_LINE = re.compile(r"^mutants: (\d+) killed, (\d+) survived, (\d+) not run$")
+COVERAGE_LINE = re.compile(r"^.*coverage target (met|MISSED): lines ([0-9.]+)%, branches ([0-9.]+)%")
+KNOWN_FAILURES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv", "known_failures.txt")
+
+
+def listed_known(name):
+    with open(KNOWN_FAILURES) as handle:
+        return any(line.split()[:1] == [name] for line in handle if not line.startswith("#"))
 
 
 def run(target, jobs):
@@ -73,6 +80,17 @@ def main():
     failed += test_failed
     known += test_known
 
+    # Formal proofs count their own properties
+    status, lines = run("formal", 1)
+    formal_passed, formal_failed, _ = count_tests(lines)
+    if status != 0 and formal_failed == 0:
+        formal_failed = 1
+    if formal_passed + formal_failed == 0:
+        print("checks: no proof ran", flush=True)
+        formal_failed = 1
+    passed += formal_passed
+    failed += formal_failed
+
     # Mutants of the units whose tests pass
     status, lines = run("mutants", jobs)
     summary = [MUTANT_LINE.match(line) for line in lines]
@@ -81,6 +99,19 @@ def main():
         passed += 1
     else:
         print("checks: mutant run failed or printed no summary", flush=True)
+        failed += 1
+
+    # Line and branch coverage against the target
+    status, lines = run("coverage", 1)
+    summary = [COVERAGE_LINE.match(line) for line in lines]
+    summary = [match for match in summary if match]
+    if status == 0 and summary and summary[-1].group(1) == "met":
+        passed += 1
+    elif summary and listed_known("coverage"):
+        print("checks: coverage target missed, listed in the known issues", flush=True)
+        known += 1
+    else:
+        print("checks: coverage failed or printed no summary", flush=True)
         failed += 1
 
     print(f"checks: {known} known failures listed in the README")
