@@ -47,15 +47,19 @@ First review
      - Two packet context slots, selected by the packet bit in every window
        tag. Slip requests carry the packet bit.
      - ``test-framer`` ``test_back_to_back`` (different CP and symbol
-       counts, a slip in the first packet's tail); the top-level
-       back-to-back packet test is planned
+       counts, a slip in the first packet's tail) and
+       ``test-top-packets-small`` ``back_to_back_packets_new_settings``
+       (output bit-exact to the model)
    * - 4
      - With input valid held low after a packet, a fixed-delay buffer strands
        the last symbols.
      - high
      - The framer paces the buffer's read side, issues a window only when all
        its samples are present and at least P/2 cycles after the previous one.
-     - ``test-framer`` ``test_valid_low_after_packet``
+     - ``test-framer`` ``test_valid_low_after_packet`` and
+       ``test-top-packets-small`` ``single_packet_then_valid_low``; the
+       same packet with input gaps does not give identical output (known
+       issue in the README)
    * - 5
      - Clearing the running sum for LS2 after theta1 loses lambda values and
        pins theta2 to the window edge.
@@ -79,15 +83,20 @@ First review
      - medium
      - Beat-by-beat admission with rollback of the invisible partial symbol.
        The exact stall bound is in the interface specification.
-     - ``test-out-buffer`` ``test_stall_bound`` (376 and 377 cycles at
-       CP 64, 440 and 441 at CP 128)
+     - ``test-out-buffer`` ``test_stall_bound`` and
+       ``test-top-stall-small`` ``stall_at_stated_bound`` (374 and 438
+       cycles from any start, 376 and 440 from the cycle a symbol becomes
+       visible, one cycle more drops)
    * - 8
      - A dropped or disabled packet leaves the stream open, and the next
        packet's first beat follows without an end mark.
      - medium
      - Early-end mark in ``tuser`` on the newest committed beat, under the
        rule of the second review, case 5.
-     - ``test-out-buffer`` ``test_drop_rollback`` and ``test_enable_clear``
+     - ``test-out-buffer`` ``test_drop_rollback`` and ``test_enable_clear``,
+       ``test-top-errors-small`` ``long_stall_drops_packet`` and
+       ``enable_cleared_mid_packet``, and the symbol buffer's formal proof
+       ``track_early_end``
    * - 9
      - With a 7-tap smoother and raw pilot fits the EVM budget does not close
        (0.134 N0 against 0.122 N0).
@@ -95,20 +104,24 @@ First review
      - Filtered pilot tracking, a smoother of up to nine taps, the EVM target
        measured on AWGN and the short indoor profile, the dense profile
        reported.
-     - planned: EVM measurement in the model and RTL
+     - ``make measure-evm`` in the model: AWGN 0.43 dB (met), short
+       profile 0.64 dB (missed, a known issue), dense profile reported;
+       not yet measured on the RTL
    * - 10
      - A 40 ppm sampling offset alone costs 0.3 to 0.38 dB at 30 dB by
        inter-carrier interference.
      - medium
      - No fix is possible in the receiver. The sampling-offset target is
        measured at 20 dB and the 30 dB figure is reported.
-     - planned: sampling-offset EVM measurement at 20 and 30 dB
+     - ``make measure-sampling`` in the model: 0.05 dB at 20 dB, 0.66 dB
+       at 30 dB; not yet measured on the RTL
    * - 11
      - One 16x16 multiply per stage leaves no timing margin at 575 MHz.
      - medium
      - Multiplies of 12x12 or wider take two stages, about 1.25 ns of logic
        per stage.
-     - planned: synthesis at the slow corner with slack per unit
+     - ``make synth``: slack per unit printed; negative slack remains in
+       five units (known issue)
 
 Second review
 -------------
