@@ -58,7 +58,8 @@ Detector (``ck_detect``)
    abandoned, ``acq_valid`` with ``acq_incr`` (signed 32-bit NCO increment)
    and ``acq_angle`` (16-bit turns) when the coarse estimate is ready, and
    ``fall_valid`` with ``fall_sidx`` at the plateau fall. After the fall the
-   detector stays idle until ``ck_rx_ctrl`` pulses ``rearm``.
+   detector stays idle until ``ck_rx_ctrl`` pulses ``rearm``, which it does
+   when the packet's last sample has entered or fine timing fails.
 
 Derotator (``ck_derotate``)
    Consumes the ``smp_*`` stream and emits ``rot_valid``, ``rot_pidx``,
@@ -75,7 +76,8 @@ Derotator (``ck_derotate``)
 
 Fine timing (``ck_timing``)
    Consumes the ``rot_*`` stream. ``fall_valid`` and ``fall_sidx`` from the
-   detector open the LS1 search. Emits ``dec_valid`` with ``dec_ok``,
+   detector open the LS1 search, and ``search_abort`` from the sequencer
+   closes it. Emits ``dec_valid`` with ``dec_ok``, ``dec_reason``,
    ``dec_start_sidx`` (first sample of the LS1 FFT window), ``dec_theta1``,
    ``dec_theta2`` and ``dec_estimate`` for status.
 
@@ -84,8 +86,9 @@ Alignment buffer and framer (``ck_align_buffer``, ``ck_framer``)
    by the framer. The framer emits each FFT window as 256 consecutive cycles
    of ``win_valid`` with ``win_first`` on the first, ``win_data[a]``
    (``ck_derot_pair_t``, natural order) and ``win_tag`` (``ck_tag_t``) held
-   for the whole window. It accepts ``slip_valid`` with ``ck_slip_req_t`` and
-   emits ``pkt_done`` with the packet bit after the last window of a packet.
+   for the whole window. It accepts ``slip_valid`` with ``ck_slip_req_t``,
+   acknowledges each slip it applies on ``slip_ack``, and emits ``pkt_done``
+   with the packet bit after the last window of a packet.
 
 FFT (``ck_fft``, one per antenna)
    Takes windows as the framer emits them and runs every cycle, so a symbol
@@ -113,7 +116,9 @@ Channel estimator (``ck_chest``)
    ``pilh_valid``, ``pilh_index`` and ``pilh_data[a]``.
 
 Pilot tracker (``ck_pilot_track``)
-   Consumes ``pil_*`` and ``pilh_*``. For every data symbol emits
+   Consumes ``pil_*``, ``pilh_*`` and the channel estimator's correction.
+   Data pilots wait until the packet's 16 pilot estimates have arrived. For
+   every data symbol emits
    ``trk_valid`` with ``trk_tag``, ``trk_phase`` and ``trk_slope`` before the
    equalizer's pass over that symbol starts. Drives derotator port 1 and the
    framer's slip request.
