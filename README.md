@@ -99,7 +99,7 @@ full packet counts. One antenna, register reset settings.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | FFT window inside the ISI-free prefix, 10 dB, CP 64, indoor profile, 5,000 packets | at least 99% | 99.54% (model) | `make measure-timing` |
-| Same, through the RTL fine-timing unit, 200 indoor packets at 10 dB | identical decisions | 200 of 200 equal to the unit's bit-exact model | `make test-timing` |
+| Same, through the RTL fine-timing unit, 200 indoor packets at 10 dB | identical decisions | 200 of 200 inside the ISI-free prefix, every decision equal to the unit's bit-exact model | `make test-timing` |
 | Coarse frequency residual, 10 dB, offsets within 8 MHz, RMS | below 44.9 kHz | 14.21 kHz (model) | `make measure-frequency` |
 | Residual after the long-pair correction, 99% of packets | below 44.9 kHz | 11.16 kHz (model) | `make measure-frequency` |
 | EVM gap to the floating-point receiver, 30 dB, AWGN | within 0.5 dB | 0.43 dB (model) | `make measure-evm` |
