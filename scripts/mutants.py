@@ -174,7 +174,11 @@ def apply(row, tree):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # Follow a line that moved: the same text standing exactly once
+        places = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return False
+        index = places[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
