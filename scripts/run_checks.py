@@ -108,7 +108,8 @@ def main():
     if status == 0 and summary and summary[-1].group(1) == "met":
         passed += 1
     elif summary and listed_known("coverage"):
-        print("checks: coverage target missed, listed in the known issues", flush=True)
+        print(f"checks: coverage {summary[-1].group(1)} its target but the run had failures, "
+              "listed in the known issues", flush=True)
         known += 1
     else:
         print("checks: coverage failed or printed no summary", flush=True)

@@ -109,6 +109,7 @@ full packet counts. One antenna, register reset settings.
 | Same at 30 dB (reported) | none | 0.66 dB (model; floating point 0.36 dB) | `make measure-sampling` |
 | FFT error against NumPy, -12 dBFS symbols, schedule 0x155 | within the schedule's bound | 1.8 LSB against 16.2 | `make test-fft` |
 | Symbol buffer stall without a drop, CP 64 and CP 128 | doc/interface.rst | 374 and 438 cycles from any start, one more drops | `make test-top-stall-small` |
+| Line and branch coverage of the RTL under Verilator | 90% and 90% | 97.8% and 94.4% | `make coverage` |
 | Synthesis, small build, slow corner, 575 MHz | no negative slack | 515,378 cells; worst slack -150 ps in the detector (see known issues) | `make synth` |
 
 ## Known issues
@@ -138,11 +139,14 @@ also in `dv/known_failures.txt`.
   the plan's estimate.
 - The derotator's window grid does not follow slips, so after a slip an NCO
   correction lands one sample away from the window start.
-- Coverage (`make coverage`) misses the 90% branch target: 93.1% of lines
-  and 84.7% of branches in the last full run, with three checker tests failing
-  under Verilator only (`formal_sva_out_buffer` asserts on a packet start in
-  an open packet, `formal_sva_regs` does not finish, and the top-level gap
-  test) (listed as `coverage`).
+- Coverage (`make coverage`) meets its target (97.8% of lines and 94.4% of
+  branches in the last full run), but three tests fail under Verilator only,
+  so their data is left out: `formal_sva_out_buffer` asserts on a packet start
+  in an open packet, `formal_sva_regs` does not finish, and
+  `top_errors_small.enable_cleared_mid_packet` delivers 383 of the 384
+  committed beats where the project's simulator delivers all 384. The last
+  one may be a real fault that only Verilator's scheduling reaches; it has not
+  been investigated (listed as `coverage`).
 - Mutant row 30 (fine timing's running sum) survives; it is believed
   equivalent, and its proof did not finish (`dv/mutants/known_survivors.csv`).
   Rows 10 and 26 are waived as equivalent with their reasons.
