@@ -147,6 +147,9 @@ also in `dv/known_failures.txt`.
   committed beats where the project's simulator delivers all 384. The last
   one may be a real fault that only Verilator's scheduling reaches; it has not
   been investigated (listed as `coverage`).
+- `make ci` takes about 25 minutes on 8 cores. The large top-level build
+  under Verilator took 681 s on a loaded 8-core machine, against the coverage
+  script's 1,200 s limit per build, so a 2-core machine may exceed it.
 - Mutant row 30 (fine timing's running sum) survives; it is believed
   equivalent, and its proof did not finish (`dv/mutants/known_survivors.csv`).
   Rows 10 and 26 are waived as equivalent with their reasons.
