@@ -169,19 +169,27 @@ def draw(args):
     return 0
 
 
-def apply(row, tree):
-    path = tree / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
+def mutated_text(row, source):
+    """Text of source with the row's fault applied, or None when its line is gone."""
+    lines = Path(source).read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         # Follow a line that moved: the same text standing exactly once
         places = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
         if len(places) != 1:
-            return False
+            return None
         index = places[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
-    path.write_text("".join(lines))
+    return "".join(lines)
+
+
+def apply(row, tree):
+    path = tree / row["file"]
+    text = mutated_text(row, path)
+    if text is None:
+        return False
+    path.write_text(text)
     return True
 
 

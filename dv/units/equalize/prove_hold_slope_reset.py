@@ -7,13 +7,13 @@ reaches an output.
 """
 
 import argparse
-import csv
 import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
-TABLE = ROOT / "dv" / "mutants" / "table.csv"
+sys.path.insert(0, str(ROOT / "scripts"))
+import mutants  # noqa: E402
 MUTANT_ID = "14"
 
 
@@ -22,21 +22,17 @@ def log(message):
 
 
 def mutant_row():
-    with open(TABLE, newline="") as handle:
-        for row in csv.DictReader(handle):
-            if row["id"] == MUTANT_ID:
-                return row
+    for row in mutants.read_table():
+        if row["id"] == MUTANT_ID:
+            return row
     raise SystemExit(f"mutant {MUTANT_ID} is not in the table")
 
 
 def write_gate(row, path):
-    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        raise SystemExit(f"{row['file']}:{row['line']} no longer holds '{row['old']}'")
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    path.write_text("".join(lines))
+    text = mutants.mutated_text(row, ROOT / row["file"])
+    if text is None:
+        raise SystemExit(f"{row['file']} no longer holds '{row['old']}'")
+    path.write_text(text)
 
 
 def write_lane_box(path):
