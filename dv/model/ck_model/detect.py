@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import common
 from .air import coef_value
 from .fixed import as_int, floor_shift, round_shift, saturate, wrap
 
@@ -11,6 +12,10 @@ LAG = 64
 ACC_W = 29
 NORM_W = 11
 TERM_W = 18
+CORDIC_IN_W = 20
+CORDIC_ITER = 16
+CORDIC_SHIFT = 9
+INCR_SHIFT = 10
 
 
 @dataclass
@@ -53,6 +58,9 @@ class Metrics:
     plateau: np.ndarray
     confirm: np.ndarray
     block_shift: np.ndarray
+    confirm_power: np.ndarray = None
+    confirm_energy: np.ndarray = None
+    coef_energy: int = 0
 
 
 def metrics(samples, short_coef, settings):
@@ -106,13 +114,24 @@ def metrics(samples, short_coef, settings):
     confirm = power > (settings.confirm_frac * q_energy * energy) >> 9
 
     return Metrics(p_re=p_re, p_im=p_im, r_window=r_window, r_both=r_both,
-                   plateau=plateau, confirm=confirm, block_shift=s)
+                   plateau=plateau, confirm=confirm, block_shift=s,
+                   confirm_power=power, confirm_energy=energy, coef_energy=q_energy)
 
 
 @dataclass
 class DetectEvent:
+    """A strobe. sample is the trigger, false-trigger or accumulation-end sample,
+    or for fall_valid the first sample of the fall (fall_sidx). strobe is the
+    sample whose decision raises it, and value holds (acq_angle, acq_incr) of
+    acq_valid."""
     kind: str
     sample: int
+    strobe: int = None
+    value: tuple = ()
+
+    def __post_init__(self):
+        if self.strobe is None:
+            self.strobe = self.sample
 
 
 @dataclass
@@ -130,7 +149,16 @@ class Acquisition:
 @dataclass
 class DetectResult:
     events: list = field(default_factory=list)
-    acquisition: Acquisition = None
+    acquisitions: list = field(default_factory=list)
+
+    @property
+    def acquisition(self):
+        """The first acquisition that reached its plateau fall."""
+        return self.acquisitions[0] if self.acquisitions else None
+
+
+def coarse_angle(x, y):
+    return common.cordic_angle(x, y, CORDIC_IN_W, CORDIC_ITER)
 
 
 def _run_lengths(flags):
@@ -142,70 +170,101 @@ def _run_lengths(flags):
 
 
 def _first_run(lengths, start, hold, stop=None):
-    """First sample n at or after start + hold - 1 whose run since start reaches hold."""
+    """First sample n at or after start + hold - 1, before stop, whose run since start reaches hold."""
     begin = start + hold - 1
     window = lengths[begin:stop]
     hits = np.flatnonzero(window >= hold)
     return begin + int(hits[0]) if len(hits) else None
 
 
-def detect(samples, short_coef, settings, start=0, angle_of=None, met=None):
-    """Search from sample start for one acquisition, following the control rules.
+def _next(indexes, n, count):
+    """First of the sorted indexes at or after n, count when there is none."""
+    position = np.searchsorted(indexes, n)
+    return int(indexes[position]) if position < len(indexes) else count
 
-    Returns every strobe as an event with its sample number, and the first
-    acquisition that reaches its plateau fall. angle_of turns the accumulator
-    into the 16-bit lag-64 angle.
+
+def run(samples, short_coef, settings, arm=None, rearm=(), start=0, angle_of=None, met=None):
+    """Run the detector control over every sample, following the states of its section.
+
+    arm is the arm level seen before each sample (high where None), rearm the
+    samples before which a rearm strobe is seen, and the detector is idle
+    before sample start. Returns every strobe in order and every acquisition
+    that reached its plateau fall. angle_of turns the shifted accumulator into
+    acq_angle and defaults to the detector's CORDIC.
     """
     met = met if met is not None else metrics(samples, short_coef, settings)
+    angle_of = angle_of or coarse_angle
     count = len(met.plateau)
     hold = max(1, settings.plateau_hold)
     length = max(1, settings.acc_len)
+    armed = np.ones(count, bool) if arm is None else np.asarray(arm, bool)[:count].copy()
+    armed[:start] = False
+    low = np.flatnonzero(~armed)
+    high = np.flatnonzero(armed)
+    strobes = np.array(sorted(rearm), np.int64)
     plateau_runs = _run_lengths(met.plateau)
     fall_runs = _run_lengths(~met.plateau)
     result = DetectResult()
-    search = start
+    n = _next(high, 0, count)
 
-    while True:
-        # Search for a run of plateau samples
-        trigger = _first_run(plateau_runs, search, hold)
+    while n < count:
+        # Search for a run of plateau samples until the arm level drops
+        stop = _next(low, n, count)
+        trigger = _first_run(plateau_runs, n, hold, stop)
         if trigger is None:
-            return result
+            n = _next(high, stop, count)
+            continue
         result.events.append(DetectEvent("agc_freeze", trigger))
-        acc_end = trigger + length
-        if acc_end >= count:
-            return result
 
         # Accumulate while the plateau holds
-        span = slice(trigger + 1, acc_end + 1)
-        broken = np.flatnonzero(~met.plateau[span])
+        acc_end = trigger + length
+        taken = met.plateau[trigger + 1:min(acc_end + 1, stop)]
+        broken = np.flatnonzero(~taken)
         if len(broken):
             failure = trigger + 1 + int(broken[0])
             result.events.append(DetectEvent("false_trig", failure))
-            search = failure + 1
+            n = failure + 1
             continue
+        if acc_end >= stop:
+            n = _next(high, stop, count)
+            continue
+        span = slice(trigger + 1, acc_end + 1)
         if not met.confirm[span].any():
             result.events.append(DetectEvent("false_trig", acc_end))
-            search = acc_end + 1
+            n = acc_end + 1
             continue
         a = max(0, int(met.block_shift[trigger]) - 4)
         acc_re = int(wrap(np.sum(saturate(floor_shift(met.p_re[span], a), TERM_W)[0]), ACC_W))
         acc_im = int(wrap(np.sum(saturate(floor_shift(met.p_im[span], a), TERM_W)[0]), ACC_W))
-        angle = angle_of(acc_re >> 9, acc_im >> 9)
-        incr = int(wrap(-(angle << 10), 32))
-        result.events.append(DetectEvent("acq_valid", acc_end))
+        angle = angle_of(acc_re >> CORDIC_SHIFT, acc_im >> CORDIC_SHIFT)
+        incr = int(wrap(-(angle << INCR_SHIFT), 32))
+        result.events.append(DetectEvent("acq_valid", acc_end, value=(angle, incr)))
 
-        # Wait for the plateau to fall or time out
-        timeout = trigger + settings.fall_timeout
-        fall_end = _first_run(fall_runs, acc_end + 1, hold)
-        first_timeout = max(timeout, acc_end + 1)
-        if fall_end is None or fall_end > first_timeout:
-            if first_timeout >= count:
-                return result
-            result.events.append(DetectEvent("false_trig", first_timeout))
-            search = first_timeout + 1
+        # Wait for the plateau to fall, the timeout or the arm level to drop
+        timeout = max(trigger + settings.fall_timeout, acc_end + 1)
+        fall_end = _first_run(fall_runs, acc_end + 1, hold, stop)
+        if fall_end is None or fall_end > timeout:
+            if timeout >= stop:
+                n = _next(high, stop, count)
+                continue
+            result.events.append(DetectEvent("false_trig", timeout))
+            n = timeout + 1
             continue
         fall = fall_end - hold + 1
-        result.events.append(DetectEvent("fall_valid", fall))
-        result.acquisition = Acquisition(trigger=trigger, acc_end=acc_end, acc_re=acc_re, acc_im=acc_im,
-                                         angle=angle, incr=incr, fall=fall)
-        return result
+        result.events.append(DetectEvent("fall_valid", fall, strobe=fall_end))
+        result.acquisitions.append(Acquisition(trigger=trigger, acc_end=acc_end, acc_re=acc_re,
+                                               acc_im=acc_im, angle=angle, incr=incr, fall=fall))
+
+        # Stay done until a rearm strobe or the arm level drops
+        again = _next(strobes, fall_end + 1, count)
+        n = again if again < stop else _next(high, stop, count)
+
+    return result
+
+
+def detect(samples, short_coef, settings, start=0, angle_of=None, met=None):
+    """Search from sample start for one acquisition.
+
+    Returns the strobes up to the first plateau fall and that acquisition.
+    """
+    return run(samples, short_coef, settings, start=start, angle_of=angle_of, met=met)

@@ -91,3 +91,32 @@ def test_false_trigger_then_real_packet():
     assert result.events[0].sample < 1000
     assert result.acquisition is not None
     assert packet.short_start <= result.acquisition.trigger < packet.ls1_start
+
+
+def test_run_follows_arm_and_rearm():
+    tables, packet, capture = packet_capture(snr_db=20.0, profile="awgn")
+    samples = np.concatenate([capture.samples, capture.samples], axis=1)
+    length = capture.samples.shape[1]
+    settings = detect.DetectSettings()
+
+    # Stay done without a rearm
+    result = detect.run(samples, tables.short_coef, settings)
+    assert [event.kind for event in result.events] == ["agc_freeze", "acq_valid", "fall_valid"]
+
+    # Take the second copy after a rearm
+    result = detect.run(samples, tables.short_coef, settings, rearm={length})
+    assert len(result.acquisitions) == 2
+    assert result.acquisitions[1].trigger - result.acquisitions[0].trigger == length
+    assert result.acquisitions[1].incr == result.acquisitions[0].incr
+
+    # Drop the first accumulation with the arm level
+    arm = np.ones(samples.shape[1], bool)
+    trigger = result.acquisitions[0].trigger
+    arm[trigger + 100:trigger + 102] = False
+    dropped = detect.run(samples, tables.short_coef, settings, arm=arm, rearm={length})
+    kinds = [event.kind for event in dropped.events]
+    print(f"events with the arm level low in the accumulation: {kinds}")
+    assert "false_trig" not in kinds[:2] and kinds[0] == "agc_freeze"
+    assert dropped.acquisitions[0].trigger > trigger + 102
+    fall = dropped.events[-1]
+    assert fall.kind == "fall_valid" and fall.strobe == fall.sample + settings.plateau_hold - 1

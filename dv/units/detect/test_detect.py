@@ -1,4 +1,4 @@
-"""Packet detector tests against the bit-exact model and floating-point truth."""
+"""Packet detector tests against the reference model and floating-point truth."""
 
 import os
 from pathlib import Path
@@ -7,8 +7,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge, Timer
 
-import detect_model as model
-from ck_model import air, channel
+from ck_model import air, channel, detect
 from ck_model.seeds import named_rng
 
 NUM_ANT = int(os.environ.get("CK_NUM_ANT", "1"))
@@ -20,8 +19,9 @@ EVENT_LATENCY = 22
 ACQ_LATENCY = 44
 SAMPLE_RATE = air.SAMPLE_RATE
 SPACING = air.SUBCARRIER_SPACING
+SIDX_MOD = 1 << 16
 TABLES = air.make_tables()
-SETTINGS = model.Settings()
+SETTINGS = detect.DetectSettings()
 
 
 class Stream:
@@ -131,31 +131,32 @@ def rtl_events(lines):
         trig = (word >> 56) & 0xFFFF
         fall = (word >> 72) & 0xFFFF
         if flags & 1:
-            events.append((index, "trigger", trig))
+            events.append((index, "agc_freeze", trig))
         if flags & 2:
             assert flags & 4, f"false_trig without agc_release in cycle {index}"
-            events.append((index, "false", None))
+            events.append((index, "false_trig", None))
         if flags & 4 and not flags & 2:
             raise AssertionError(f"agc_release without false_trig in cycle {index}")
         if flags & 8:
-            events.append((index, "acq", (angle, incr)))
+            events.append((index, "acq_valid", (angle, incr)))
         if flags & 16:
-            events.append((index, "fall", fall))
+            events.append((index, "fall_valid", fall))
     return events
 
 
-def expected_events(trace, pair_cycle):
+def expected_events(found, pair_cycle, first=0):
+    """Output cycle and value of every model strobe, for samples counted from first."""
     events = []
-    for event in trace.events:
-        cycle = pair_cycle[event.sidx // 2]
-        if event.kind == "trigger":
-            events.append((cycle + EVENT_LATENCY, "trigger", event.sidx))
-        elif event.kind == "false":
-            events.append((cycle + EVENT_LATENCY, "false", None))
-        elif event.kind == "acq":
-            events.append((cycle + ACQ_LATENCY, "acq", event.value[:2]))
-        elif event.kind == "fall":
-            events.append((cycle + EVENT_LATENCY, "fall", event.value[0]))
+    for event in found.events:
+        cycle = pair_cycle[(event.strobe + first) // 2]
+        if event.kind == "agc_freeze":
+            events.append((cycle + EVENT_LATENCY, event.kind, (event.sample + first) % SIDX_MOD))
+        elif event.kind == "false_trig":
+            events.append((cycle + EVENT_LATENCY, event.kind, None))
+        elif event.kind == "acq_valid":
+            events.append((cycle + ACQ_LATENCY, event.kind, event.value))
+        elif event.kind == "fall_valid":
+            events.append((cycle + EVENT_LATENCY, event.kind, (event.sample + first) % SIDX_MOD))
     return sorted(events, key=lambda e: (e[0], e[1]))
 
 
@@ -174,19 +175,16 @@ async def play(dut, name, lines):
 
 
 def model_events(stream, first, last, pair_cycle):
-    """Model events of samples first to last (a fresh start at first), as output cycles."""
+    """Reference model run over samples first to last (a fresh start at first) and its strobes as output cycles."""
     samples = stream.samples[:, first:last]
     rearm = {n - first for n in stream.rearm_samples if first <= n < last}
-    trace = model.run(np.real(samples).astype(np.int64), np.imag(samples).astype(np.int64),
-                      stream.coef, stream.settings, arm=stream.arm_levels()[first:last], rearm=rearm)
-    for event in trace.events:
-        event.sidx = (event.sidx + first) % (1 << 16)
-        if event.kind == "fall":
-            event.value = ((event.value[0] + first) % (1 << 16),)
-    return trace, expected_events(trace, pair_cycle)
+    met = detect.metrics(samples, stream.coef, stream.settings)
+    found = detect.run(samples, stream.coef, stream.settings, arm=stream.arm_levels()[first:last],
+                       rearm=rearm, met=met)
+    return met, found, expected_events(found, pair_cycle, first)
 
 
-def check_decisions(name, out, trace):
+def check_decisions(name, out, met):
     """Compare the per-sample plateau and confirm decisions with the model."""
     pair = 0
     for cycle, line in enumerate(out[RESET_CYCLES:]):
@@ -199,19 +197,19 @@ def check_decisions(name, out, trace):
             n = 2 * pair + j
             plateau = bool(decisions >> j & 1)
             confirm = bool(decisions >> (2 + j) & 1)
-            assert plateau == bool(trace.plateau[n]), f"{name}: plateau of sample {n} differs"
-            assert confirm == bool(trace.confirm[n]), f"{name}: confirm of sample {n} differs"
+            assert plateau == bool(met.plateau[n]), f"{name}: plateau of sample {n} differs"
+            assert confirm == bool(met.confirm[n]), f"{name}: confirm of sample {n} differs"
         pair += 1
-    assert 2 * pair == len(trace.plateau), f"{name}: {pair} decision pairs for {len(trace.plateau)} samples"
-    return int(np.sum(trace.plateau)), int(np.sum(trace.confirm))
+    assert 2 * pair == len(met.plateau), f"{name}: {pair} decision pairs for {len(met.plateau)} samples"
+    return int(np.sum(met.plateau)), int(np.sum(met.confirm))
 
 
 async def run_stream(dut, name, stream, gaps=None):
     lines, pair_cycle, _ = pack(stream, gaps)
     dut._log.info("%s: %d samples", name, stream.length)
     out = await play(dut, name, lines)
-    trace, expected = model_events(stream, 0, stream.length, pair_cycle)
-    plateaus, confirms = check_decisions(name, out, trace)
+    met, found, expected = model_events(stream, 0, stream.length, pair_cycle)
+    plateaus, confirms = check_decisions(name, out, met)
     dut._log.info("%s: %d plateau and %d confirm decisions bit-exact over %d samples", name,
                   plateaus, confirms, stream.length)
     got = sorted(rtl_events(out), key=lambda e: (e[0], e[1]))
@@ -219,7 +217,7 @@ async def run_stream(dut, name, stream, gaps=None):
         dut._log.info("%s: cycle %d %s %s", name, event[0], event[1], event[2])
     assert got == expected, f"{name}: events differ\n got      {got}\n expected {expected}"
     dut._log.info("%s: %d events bit-exact", name, len(got))
-    return trace
+    return found
 
 
 def offset_of(incr):
@@ -233,8 +231,12 @@ def packet_samples(offset_hz, snr_db, index, lead, tail, gain=1.0, num_data=1):
     return packet, capture.samples
 
 
-def acquisitions(trace):
-    return [e for e in trace.events if e.kind == "acq"]
+def acquisitions(found):
+    return [e for e in found.events if e.kind == "acq_valid"]
+
+
+def kinds_of(found):
+    return [e.kind for e in found.events]
 
 
 @cocotb.test()
@@ -243,14 +245,14 @@ async def packet_in_noise(dut):
     stream = Stream()
     packet, samples = packet_samples(3.1e6, 10.0, 1, lead=700, tail=200)
     stream.append(samples)
-    trace = await run_stream(dut, "packet in noise", stream)
-    kinds = [e.kind for e in trace.events]
-    assert kinds == ["trigger", "acq", "fall"], f"packet in noise: events {kinds}"
-    estimate = offset_of(acquisitions(trace)[0].value[1])
+    found = await run_stream(dut, "packet in noise", stream)
+    kinds = kinds_of(found)
+    assert kinds == ["agc_freeze", "acq_valid", "fall_valid"], f"packet in noise: events {kinds}"
+    estimate = offset_of(acquisitions(found)[0].value[1])
     error = estimate - 3.1e6
     dut._log.info("packet in noise: estimate %.1f kHz, error %.1f kHz", estimate / 1e3, error / 1e3)
     assert abs(error) < 3 * 0.02 * SPACING, f"packet in noise: frequency error {error:.0f} Hz"
-    fall = [e for e in trace.events if e.kind == "fall"][0].value[0]
+    fall = [e for e in found.events if e.kind == "fall_valid"][0].sample
     short_end = packet.ls1_start
     dut._log.info("packet in noise: fall at %d, short section ends at %d", fall, short_end)
     assert short_end <= fall <= short_end + 64, "packet in noise: fall outside the first prefix"
@@ -279,12 +281,12 @@ async def false_triggers_then_packet(dut):
     # Add a whole packet
     _, samples = packet_samples(-2.0e6, 10.0, 3, lead=0, tail=200)
     stream.append(samples)
-    trace = await run_stream(dut, "false then packet", stream, gaps=0.1)
-    kinds = [e.kind for e in trace.events]
+    found = await run_stream(dut, "false then packet", stream, gaps=0.1)
+    kinds = kinds_of(found)
     dut._log.info("false then packet: model events %s", kinds)
-    assert kinds.count("false") >= 2, "false then packet: fewer than two false triggers"
-    assert kinds[-3:] == ["trigger", "acq", "fall"], "false then packet: packet not acquired last"
-    estimate = offset_of(acquisitions(trace)[-1].value[1])
+    assert kinds.count("false_trig") >= 2, "false then packet: fewer than two false triggers"
+    assert kinds[-3:] == ["agc_freeze", "acq_valid", "fall_valid"], "false then packet: packet not acquired last"
+    estimate = offset_of(acquisitions(found)[-1].value[1])
     dut._log.info("false then packet: estimate %.1f kHz", estimate / 1e3)
     assert abs(estimate + 2.0e6) < 3 * 0.02 * SPACING, "false then packet: frequency error"
 
@@ -302,10 +304,10 @@ async def offset_at_wrap_edge(dut):
         _, samples = packet_samples(offset, 10.0, 10 + index, lead=0, tail=0)
         stream.append(samples)
     stream.noise(300, noise_rms, rng)
-    trace = await run_stream(dut, "wrap edge", stream)
-    kinds = [e.kind for e in trace.events]
-    assert kinds == ["trigger", "acq", "fall"] * 2, f"wrap edge: events {kinds}"
-    for offset, event in zip((8.98e6, -8.98e6), acquisitions(trace)):
+    found = await run_stream(dut, "wrap edge", stream)
+    kinds = kinds_of(found)
+    assert kinds == ["agc_freeze", "acq_valid", "fall_valid"] * 2, f"wrap edge: events {kinds}"
+    for offset, event in zip((8.98e6, -8.98e6), acquisitions(found)):
         estimate = offset_of(event.value[1])
         wrapped = abs(estimate - offset) > SAMPLE_RATE / 128
         dut._log.info("wrap edge: offset %.2f MHz estimated %.3f MHz (%s)", offset / 1e6,
@@ -316,7 +318,7 @@ async def offset_at_wrap_edge(dut):
 async def timeout_arm_and_rearm(dut):
     """A short fall timeout abandons an acquired trigger, arm low drops one in flight, rearm outside done is ignored."""
     rng = named_rng("detect/control", 0)
-    settings = model.Settings(fall_timeout=700)
+    settings = detect.DetectSettings(fall_timeout=700)
     stream = Stream(settings)
     noise_rms = air.DEFAULT_RMS * 10 ** (-10 / 20)
     stream.noise(300, noise_rms, rng)
@@ -332,12 +334,12 @@ async def timeout_arm_and_rearm(dut):
     stream.append(samples)
     stream.disarm(start + 600, start + 700)
     stream.noise(200, noise_rms, rng)
-    trace = await run_stream(dut, "control", stream)
-    kinds = [e.kind for e in trace.events]
+    found = await run_stream(dut, "control", stream)
+    kinds = kinds_of(found)
     dut._log.info("control: model events %s", kinds)
-    assert "false" in kinds[:4] and kinds[1] == "acq", "control: fall timeout not taken after acquisition"
-    assert "fall" not in kinds, "control: a fall was reported despite the timeout"
-    assert kinds.count("acq") == 1, "control: an acquisition survived the arm level going low"
+    assert "false_trig" in kinds[:4] and kinds[1] == "acq_valid", "control: fall timeout not taken after acquisition"
+    assert "fall_valid" not in kinds, "control: a fall was reported despite the timeout"
+    assert kinds.count("acq_valid") == 1, "control: an acquisition survived the arm level going low"
 
 
 @cocotb.test()
@@ -346,7 +348,7 @@ async def short_counts(dut):
     rng = named_rng("detect/short", 0)
     noise_rms = air.DEFAULT_RMS * 10 ** (-10 / 20)
     for hold, length, timeout in ((1, 1, 1), (2, 2, 3), (1, 3, 2), (3, 1, 0), (1, 2, 4095), (2, 1, 4095)):
-        settings = model.Settings(plateau_frac=90, plateau_hold=hold, acc_len=length,
+        settings = detect.DetectSettings(plateau_frac=90, plateau_hold=hold, acc_len=length,
                                   confirm_frac=0, fall_timeout=timeout)
         stream = Stream(settings)
         stream.noise(200, noise_rms, rng)
@@ -356,15 +358,15 @@ async def short_counts(dut):
             stream.rearm_samples.add(index)
         stream.noise(200, noise_rms, rng)
         name = f"counts {hold} {length} {timeout}"
-        trace = await run_stream(dut, name, stream)
-        kinds = [e.kind for e in trace.events]
+        found = await run_stream(dut, name, stream)
+        kinds = kinds_of(found)
         dut._log.info("%s: %d triggers, %d false, %d acquisitions, %d falls", name,
-                      kinds.count("trigger"), kinds.count("false"), kinds.count("acq"),
-                      kinds.count("fall"))
+                      kinds.count("agc_freeze"), kinds.count("false_trig"), kinds.count("acq_valid"),
+                      kinds.count("fall_valid"))
         if timeout < 100:
-            assert kinds.count("trigger") > 2, f"{name}: too few triggers to exercise the control"
+            assert kinds.count("agc_freeze") > 2, f"{name}: too few triggers to exercise the control"
         else:
-            assert kinds[-1] == "fall", f"{name}: the packet's plateau fall was not reported"
+            assert kinds[-1] == "fall_valid", f"{name}: the packet's plateau fall was not reported"
 
 
 
@@ -375,12 +377,12 @@ async def saturated_input(dut):
     _, samples = packet_samples(1.0e6, 20.0, 4, lead=500, tail=200, gain=4.0)
     full = np.mean((np.abs(samples.real) >= 2047) | (np.abs(samples.imag) >= 2047))
     stream.append(samples)
-    trace = await run_stream(dut, "saturated", stream)
-    kinds = [e.kind for e in trace.events]
+    found = await run_stream(dut, "saturated", stream)
+    kinds = kinds_of(found)
     dut._log.info("saturated: %.1f%% of samples at full scale, events %s", 100 * full, kinds)
     assert full > 0.05, "saturated: input not saturated"
-    assert kinds == ["trigger", "acq", "fall"], f"saturated: events {kinds}"
-    estimate = offset_of(acquisitions(trace)[0].value[1])
+    assert kinds == ["agc_freeze", "acq_valid", "fall_valid"], f"saturated: events {kinds}"
+    estimate = offset_of(acquisitions(found)[0].value[1])
     assert abs(estimate - 1.0e6) < 3 * 0.02 * SPACING, "saturated: frequency error"
 
 
@@ -399,16 +401,16 @@ async def reset_during_accumulation(dut):
     stream.append(samples)
     lines, pair_cycle, reset_cycle = pack(stream, reset_pair=reset_sample // 2)
     out = await play(dut, "reset", lines)
-    _, before = model_events(stream, 0, reset_sample, pair_cycle)
-    trace, after = model_events(stream, reset_sample, stream.length, pair_cycle)
+    _, _, before = model_events(stream, 0, reset_sample, pair_cycle)
+    _, _, after = model_events(stream, reset_sample, stream.length, pair_cycle)
     expected = [e for e in before if e[0] < reset_cycle] + after
     got = sorted(rtl_events(out), key=lambda e: (e[0], e[1]))
     for event in got:
         dut._log.info("reset: cycle %d %s %s", *event)
     assert got == expected, f"reset: events differ\n got      {got}\n expected {expected}"
     kinds = [e[1] for e in got]
-    assert kinds[0] == "trigger" and kinds[-3:] == ["trigger", "acq", "fall"], f"reset: events {kinds}"
-    assert kinds.count("acq") == 1, "reset: the interrupted accumulation produced an estimate"
+    assert kinds[0] == "agc_freeze" and kinds[-3:] == ["agc_freeze", "acq_valid", "fall_valid"], f"reset: events {kinds}"
+    assert kinds.count("acq_valid") == 1, "reset: the interrupted accumulation produced an estimate"
 
 
 @cocotb.test()
@@ -423,9 +425,7 @@ async def coarse_frequency_target_in_model(dut):
             capture = channel.receive(packet, num_ant=NUM_ANT, snr_db=10.0, offset_hz=offset,
                                       index=100 + index)
             x = capture.samples
-            trace = model.run(np.real(x).astype(np.int64), np.imag(x).astype(np.int64),
-                              TABLES.short_coef, SETTINGS)
-            found = acquisitions(trace)
+            found = acquisitions(detect.run(x, TABLES.short_coef, SETTINGS))
             if not found:
                 misses += 1
                 continue
