@@ -79,7 +79,7 @@ Map
    * - 0x028
      - ``TIMING0``
      - RW
-     - Staged. Bits 6:0 ``NC`` energy window (reset 64), bits 15:8
+     - Staged. Bits 6:0 ``NC`` energy window (reset 60), bits 15:8
        ``BACKOFF`` (reset 1), bits 22:16 ``TOL`` LS2 search half-width
        (reset 16), bits 31:24 ``LS2_PEAK_FRAC`` (reset 64).
    * - 0x02C
@@ -112,7 +112,7 @@ Map
      - ``DET0``
      - RW
      - Live. Bits 7:0 ``PLATEAU_FRAC`` (reset 128), bits 15:8
-       ``PLATEAU_HOLD`` (reset 32), bits 23:16 ``CONFIRM_FRAC`` (reset 40).
+       ``PLATEAU_HOLD`` (reset 32), bits 23:16 ``CONFIRM_FRAC`` (reset 20).
    * - 0x0C4
      - ``DET1``
      - RW
@@ -177,9 +177,14 @@ Map
      - RWT
      - Pilot n: bits 8:0 the bin (0 to 511), bits 17:16 its QPSK code.
 
-The reset values of the staged set are settings with which the reference
-model met the timing target (``NC`` 64, ``BACKOFF`` 1, ``TOL`` 16, the longest
-search). The reset smoothing windows are flat.
+The reset values are settings with which the reference model meets the
+timing target on both the two-cluster indoor profile and the dense 48-sample
+profile (``CONFIRM_FRAC`` 20, ``NC`` 60, ``BACKOFF`` 1, ``TOL`` 16,
+``SEARCH_LEN`` 480). ``NC`` stays 4 below the largest value that the commit
+check allows with ``BACKOFF`` 1, because the energy metric is flat within
+noise where a channel's tail is weak, and its maximum then lies a few positions
+before the first ISI-free one. The detector's section on the short-sequence
+confirm explains the confirm threshold. The reset smoothing windows are flat.
 
 .. list-table::
    :header-rows: 1

@@ -148,6 +148,17 @@ magnitude bits (``Q = 128 + 8 * count``), so the table must be stable while
 the detector is armed, which the register unit guarantees by refusing table
 writes while enabled.
 
+Through multipath the peak ratio keeps only about the share of the window
+energy that the strongest path carries, because each path adds its own
+correlation peak at its own delay. Over the dense 48-sample profile (every tap
+Rayleigh) the largest ratio that an accumulation saw at 30 dB was as low as
+21/256 in 5,000 packets, and it was below 40/256 in more than a quarter of them.
+The reset ``confirm_frac`` is therefore 20. A tone gives a constant ratio that
+stays below 24/256 at every frequency with the model's short sequence, and
+the reset threshold passes tones at about 1.6% of all frequencies. Such a tone holds the plateau, so it is abandoned
+at the fall timeout instead of at the end of the accumulation. White noise
+does not hold the plateau and never reaches the confirm.
+
 Control
 -------
 

@@ -5,7 +5,7 @@ import sys
 
 import numpy as np
 
-from . import rx
+from . import rx, timing
 from .chest import flat_taps
 
 TARGET_TIMING = 0.99
@@ -13,20 +13,34 @@ TARGET_RESIDUAL_HZ = 44.9e3
 TARGET_EVM_GAP_DB = 0.5
 TARGET_ADDED_EVM_DB = 0.3
 
+# Stages that can reject a packet, in the order the receiver meets them
+STAGES = ("plateau", "confirm", "fall", "window", "ls1_peak", "ls2_check")
+REASON_STAGES = {timing.REASON_LATE: "window", timing.REASON_NO_PATH: "ls1_peak",
+                 timing.REASON_POLARITY: "ls2_check", timing.REASON_WEAK: "ls2_check"}
+
 # Seven-tap flat smoother, noise gain near 1/7
 SMOOTH_WIDEST = 3
+
+# Register reset values of the settings below
+RESET_CONFIRM_FRAC = 20
+RESET_NC = 60
+RESET_BACKOFF = 1
+RESET_TOL = 16
+RESET_SEARCH_OFFSET = -32
+RESET_SEARCH_LEN = 480
 
 
 def parser(description, packets):
     parse = argparse.ArgumentParser(description=description)
     parse.add_argument("--packets", type=int, default=packets, help="number of packets")
     parse.add_argument("--antennas", type=int, default=1)
-    parse.add_argument("--nc", type=int, default=64, help="energy window")
-    parse.add_argument("--backoff", type=int, default=1)
-    parse.add_argument("--tol", type=int, default=16)
-    parse.add_argument("--search-offset", type=int, default=-32)
-    parse.add_argument("--search-len", type=int, default=None, help="LS1 positions, the most allowed when absent")
-    parse.add_argument("--confirm-frac", type=int, default=40, help="detector confirm threshold in 1/256")
+    parse.add_argument("--nc", type=int, default=RESET_NC, help="energy window")
+    parse.add_argument("--backoff", type=int, default=RESET_BACKOFF)
+    parse.add_argument("--tol", type=int, default=RESET_TOL)
+    parse.add_argument("--search-offset", type=int, default=RESET_SEARCH_OFFSET)
+    parse.add_argument("--search-len", type=int, default=None,
+                       help="LS1 positions, when absent the reset value or the most allowed if fewer")
+    parse.add_argument("--confirm-frac", type=int, default=RESET_CONFIRM_FRAC, help="detector confirm threshold in 1/256")
     parse.add_argument("--smooth-widest", type=int, default=SMOOTH_WIDEST,
                        help="half-width of the flat smoother, 0 to 4")
     parse.add_argument("--seed", default="measure")
@@ -42,7 +56,7 @@ def config_from(args, num_data, cp_long=0):
     config.timing.tol = args.tol
     config.timing.search_offset = args.search_offset
     longest = period - args.nc - 2 * args.tol
-    config.timing.search_len = longest if args.search_len is None else args.search_len
+    config.timing.search_len = min(RESET_SEARCH_LEN, longest) if args.search_len is None else args.search_len
     config.detect.confirm_frac = args.confirm_frac
     config.chest.smooth_en = 1
     config.chest.smooth_taps = flat_taps(args.smooth_widest)
@@ -85,3 +99,31 @@ def verdict(met):
 def evm_db(values, reference):
     error = np.mean(np.abs(values - reference) ** 2) / np.mean(np.abs(reference) ** 2)
     return 10 * np.log10(error)
+
+
+def false_trigger_stage(sample, trigger, metrics, config):
+    """Stage whose test ended a trigger in a false trigger at sample."""
+    end = trigger + max(1, config.detect.acc_len)
+    if sample < end or (sample == end and not metrics.plateau[sample]):
+        return "plateau"
+    return "confirm" if sample == end else "fall"
+
+
+def rejections(events, packet, metrics, config):
+    """Stage that rejected a packet (None when its timing decision passed) and its false triggers.
+
+    A packet never triggered is rejected by the plateau. A packet that the
+    detector gave up on is rejected by the stage of its first false trigger,
+    because a trigger taken again after it starts too late in the short
+    section to hold.
+    """
+    trigger = None
+    abandoned = []
+    for kind, sample in events:
+        if kind == "agc_freeze":
+            trigger = sample
+        elif kind == "false_trig":
+            abandoned.append(false_trigger_stage(sample, trigger, metrics, config))
+    if packet is not None:
+        return REASON_STAGES.get(packet.decision.reason), abandoned
+    return (abandoned[0] if abandoned else "plateau"), abandoned

@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from ck_model import air, channel, common, detect
+from ck_model import air, channel, common, detect, measure
 from ck_model.fixed import wrap
 
 
@@ -91,6 +91,26 @@ def test_false_trigger_then_real_packet():
     assert result.events[0].sample < 1000
     assert result.acquisition is not None
     assert packet.short_start <= result.acquisition.trigger < packet.ls1_start
+
+
+def test_dense_channel_acquired_at_reset_confirm():
+    tables = air.make_tables()
+    for index in (2, 7, 18):
+        packet = air.transmit(tables, 1, lead=700, tail=1400, seed="measure/payload", packet=index)
+        capture = channel.receive(packet, profile="dense", snr_db=30.0, seed="measure/evm/dense", index=index)
+        outcomes = {}
+        for confirm in (40, measure.RESET_CONFIRM_FRAC):
+            settings = detect.DetectSettings(confirm_frac=confirm)
+            result = detect.detect(capture.samples, tables.short_coef, settings)
+            outcomes[confirm] = [(event.kind, event.sample) for event in result.events]
+        reset = outcomes[measure.RESET_CONFIRM_FRAC]
+        print(f"dense packet {index}: confirm 40/256 {outcomes[40]}, reset confirm {reset}")
+
+        # Miss the confirm at the old threshold, acquire at the reset one
+        first = outcomes[40][:2]
+        assert first[0][0] == "agc_freeze" and first[1] == ("false_trig", first[0][1] + 512)
+        assert [kind for kind, _ in reset] == ["agc_freeze", "acq_valid", "fall_valid"]
+        assert packet.ls1_start <= reset[2][1] < packet.ls1_start + 96
 
 
 def test_run_follows_arm_and_rearm():

@@ -7,7 +7,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge, Timer
 
-from ck_model import air, channel, detect
+from ck_model import air, channel, detect, measure
 from ck_model.seeds import named_rng
 
 NUM_ANT = int(os.environ.get("CK_NUM_ANT", "1"))
@@ -368,6 +368,26 @@ async def short_counts(dut):
         else:
             assert kinds[-1] == "fall_valid", f"{name}: the packet's plateau fall was not reported"
 
+
+
+@cocotb.test()
+async def dense_channel_at_reset_confirm(dut):
+    """A dense 48-sample channel at 30 dB misses the confirm at 40/256 and is acquired at the reset 20/256."""
+    packet = air.transmit(TABLES, 1, lead=700, tail=200, seed="measure/payload", packet=2)
+    capture = channel.receive(packet, num_ant=NUM_ANT, profile="dense", snr_db=30.0, seed="measure/evm/dense",
+                              index=2)
+    strict = detect.run(capture.samples, TABLES.short_coef, detect.DetectSettings(confirm_frac=40))
+    dut._log.info("dense: events at confirm 40/256 %s", [(e.kind, e.sample) for e in strict.events])
+    if NUM_ANT == 1:
+        assert kinds_of(strict)[:2] == ["agc_freeze", "false_trig"], "dense: the old threshold acquires"
+    stream = Stream(detect.DetectSettings(confirm_frac=measure.RESET_CONFIRM_FRAC))
+    stream.append(capture.samples)
+    found = await run_stream(dut, "dense", stream)
+    kinds = kinds_of(found)
+    assert kinds == ["agc_freeze", "acq_valid", "fall_valid"], f"dense: events {kinds}"
+    fall = found.events[-1].sample
+    dut._log.info("dense: fall at %d, short section ends at %d", fall, packet.ls1_start)
+    assert packet.ls1_start <= fall <= packet.ls1_start + 96, "dense: fall outside the first prefix"
 
 
 @cocotb.test()
