@@ -10,6 +10,7 @@ include tools/tools.mk
 TESTS :=
 include $(sort $(wildcard dv/units/*/unit.mk))
 include $(wildcard dv/top/top.mk)
+include dv/top/targets.mk
 include dv/formal/formal.mk
 include dv/model/measure.mk
 include dv/coverage.mk
