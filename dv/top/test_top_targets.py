@@ -125,6 +125,10 @@ async def random_state_in_effect(dut):
     assert not unknown, f"outputs unknown at time zero, so no random state was drawn: {unknown}"
     dut._log.info("random state: every output known at time zero")
 
+    # Leave reset high, because the next test's reset then falls past time zero, and a two-state start
+    # gives rst_n no edge of its own
+    dut.rst_n.value = 1
+
 
 @cocotb.test()
 async def timing_through_top(dut):
