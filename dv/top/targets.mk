@@ -1,16 +1,24 @@
-TESTS += test-top-timing-small test-top-frequency-small test-top-sampling-small $(TOP_RANDOM_TESTS)
+TOP_TIMING_TESTS := test-top-timing-indoor-small test-top-timing-dense-small
+TOP_RANDOM_SEEDS := 1 2
+TOP_RANDOM_GROUPS := regs single b2b
+TOP_RANDOM_FILTER_regs := test_top_regs\.
+TOP_RANDOM_FILTER_single := single_packet_then_valid_low
+TOP_RANDOM_FILTER_b2b := back_to_back_packets_new_settings
+TOP_RANDOM_TESTS := $(foreach seed,$(TOP_RANDOM_SEEDS),$(foreach group,$(TOP_RANDOM_GROUPS),test-top-random$(seed)-$(group)-small))
+
+TESTS += $(TOP_TIMING_TESTS) test-top-frequency-small test-top-sampling-small $(TOP_RANDOM_TESTS)
 
 # Target figures through the whole receiver
 TOP_TARGETS := $(TOP_SMALL) --test-module test_top_targets
 TOP_TARGETS_DIR = --plusarg top_dir=$(abspath $(BUILD))/sim/$(1)
 TOP_TARGETS_REPORT := $(PYTHON) dv/top/top_targets_report.py
 
-.PHONY: test-top-timing-small test-top-frequency-small test-top-sampling-small measure-top measure-top-timing measure-top-frequency measure-top-sampling test-top-random-small
+.PHONY: $(TOP_TIMING_TESTS) test-top-frequency-small test-top-sampling-small measure-top measure-top-timing measure-top-frequency measure-top-sampling test-top-random-small
 
-# CI subsets: 10 timing packets, 5 offsets with both wrap edges, a 32-symbol sampling packet
-test-top-timing-small:
-	$(SIM_RUN) --name top_timing_small $(TOP_TARGETS) --env COCOTB_TEST_FILTER=timing_through_top \
-	  --env CK_TIMING_PACKETS=5 $(call TOP_TARGETS_DIR,top_timing_small)
+# CI subsets: 5 timing packets a profile, 5 offsets with both wrap edges, a 32-symbol sampling packet
+$(TOP_TIMING_TESTS): test-top-timing-%-small:
+	$(SIM_RUN) --name top_timing_$*_small $(TOP_TARGETS) --env COCOTB_TEST_FILTER=timing_through_top \
+	  --env CK_TIMING_PROFILES=$* --env CK_TIMING_PACKETS=5 $(call TOP_TARGETS_DIR,top_timing_$*_small)
 
 test-top-frequency-small:
 	$(SIM_RUN) --name top_frequency_small $(TOP_TARGETS) --env COCOTB_TEST_FILTER=frequency_through_top \
@@ -49,13 +57,6 @@ measure-top-sampling:
 	exit $$status
 
 # Packet and register tests from a random state of every flop, one simulation per group
-TOP_RANDOM_SEEDS := 1 2
-TOP_RANDOM_GROUPS := regs single b2b
-TOP_RANDOM_FILTER_regs := test_top_regs\.
-TOP_RANDOM_FILTER_single := single_packet_then_valid_low
-TOP_RANDOM_FILTER_b2b := back_to_back_packets_new_settings
-TOP_RANDOM_TESTS := $(foreach seed,$(TOP_RANDOM_SEEDS),$(foreach group,$(TOP_RANDOM_GROUPS),test-top-random$(seed)-$(group)-small))
-
 define TOP_RANDOM_RULE
 .PHONY: test-top-random$(1)-$(2)-small
 test-top-random$(1)-$(2)-small:
