@@ -63,10 +63,6 @@ class Slot:
         return self.start + self.packet.ls1_body
 
     @property
-    def short_start(self):
-        return self.start + self.packet.short_start
-
-    @property
     def end(self):
         return self.start + len(self.packet.samples)
 
