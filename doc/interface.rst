@@ -100,14 +100,16 @@ the derotator's phase and the alignment buffer's write side. Everything from
 the framer on is paced by the framer, so a packet drains completely even when
 the input stops after its last sample.
 
-Gaps in the input stretch time. Three rules are counted in clock cycles
-rather than samples, so gaps between the relevant samples can change the
-output: the first sample that the derotator turns with a new coarse increment
-is the first one presented after ``acq_valid``, an NCO correction lands at
-the first window start that the derotator reaches after it, and fine timing
-reports a late opening when the plateau fall arrives too many cycles after
-the first searched position. Without gaps the output is exactly that of the
-arithmetic specification.
+Gaps in the input stretch time and change no output value. Every rule that
+decides a result counts samples, not clock cycles. The derotator turns the
+packet from the pair that lies a fixed number of pairs after the end of the
+detector's accumulation, an NCO correction or a window slip takes effect a
+fixed number of windows after the window it was measured on, and fine timing
+decides a late opening by comparing pair indices. The arithmetic
+specification gives each rule exactly in the sections on the derotator, fine
+timing and the framer. The same samples therefore give the same output
+whatever the pattern of gaps, and only the cycles in which the output
+appears change.
 
 A sample whose I or Q part is -2048 or +2047 is saturated. Each antenna's
 saturation counter counts sample cycles in which at least one of its two

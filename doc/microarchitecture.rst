@@ -67,12 +67,15 @@ Derotator (``ck_derotate``)
    correction version of each sample). The pipeline runs every cycle with a
    valid bit beside the data, and only the phase accumulator is gated by
    ``smp_valid``, so samples never wait in it for later input. ``acq_valid``
-   loads the increment, clears the phase and the version. ``plan_valid`` with
-   ``plan_start_sidx`` (first sample of the LS1 window) and ``plan_pkt`` gives
-   the window grid. A correction (``corr_valid[1:0]`` with ``ck_nco_corr_t``,
-   port 0 from the channel estimator, port 1 from the pilot tracker) changes
-   the increment from the next window start on the grid that the derotator
-   has not yet passed, and bumps the version.
+   loads the increment, and the phase and the version restart at the
+   acquisition origin, a fixed number of pairs after the detector's
+   accumulation. ``plan_valid`` with ``plan_start_sidx`` (first sample of the
+   LS1 window) and ``plan_pkt`` gives the window grid, and the framer's
+   accepted slips (``slip_ack`` with the window they move) move it. A
+   correction (``corr_valid[1:0]`` with ``ck_nco_corr_t``, port 0 from the
+   channel estimator, port 1 from the pilot tracker) changes the increment
+   from the start of the sixth window after the window it was measured on,
+   and bumps the version.
 
 Fine timing (``ck_timing``)
    Consumes the ``rot_*`` stream. ``fall_valid`` and ``fall_sidx`` from the
@@ -87,7 +90,8 @@ Alignment buffer and framer (``ck_align_buffer``, ``ck_framer``)
    of ``win_valid`` with ``win_first`` on the first, ``win_data[a]``
    (``ck_derot_pair_t``, natural order) and ``win_tag`` (``ck_tag_t``) held
    for the whole window. It accepts ``slip_valid`` with ``ck_slip_req_t``,
-   acknowledges each slip it applies on ``slip_ack``, and emits ``pkt_done``
+   which moves the sixth window after the window it was measured on,
+   acknowledges each slip it accepts on ``slip_ack``, and emits ``pkt_done``
    with the packet bit after the last window of a packet.
 
 FFT (``ck_fft``, one per antenna)

@@ -141,7 +141,8 @@ Tag
         - 1 for ``k = num_data + 1``, the packet's final window (the final
           data symbol when ``num_data`` is at least 1)
       * - ``slip``
-        - 1 when at least one slip request was accepted for this window
+        - 1 when an accepted slip request moves this window first
+          (``slip_ack_win`` was ``k``)
       * - ``nco_ver``
         - the NCO version of sample ``s_k``, element ``s_k[0]`` of the
           versions of pair ``s_k >> 1``
@@ -151,16 +152,30 @@ End of packet
    window whose tag has ``last`` set, the cycle after its last ``win_valid``.
 
 Slip requests
-   A request ``slip_valid`` with ``slip_req`` (``pkt``, ``late``) in cycle
-   ``t`` is accepted when the record of ``slip_req.pkt`` is active in cycle
-   ``t`` and the cycle is not the issue cycle of that packet's last window.
-   Otherwise it is discarded, which covers requests for a packet whose last
-   window has been issued and requests before the decision. An accepted
-   request moves the first window of its packet whose issue cycle is after
-   ``t``, and with it every later window, one sample later when ``late`` is 1
-   and one sample earlier when it is 0. A request in the issue cycle of a
-   window therefore applies to the window after it. The framer answers every
-   accepted request with ``slip_ack`` and ``slip_ack_req`` in cycle ``t + 1``.
+   A request ``slip_valid`` with ``slip_req`` (``pkt``, ``late``) and
+   ``slip_win`` in cycle ``t`` was measured on window ``slip_win`` of its
+   packet and moves window ``T = slip_win + 6``. At the top level
+   ``slip_win`` is ``2 + index`` of the ``trk_tag`` that the pilot tracker
+   presents with ``trk_valid`` in the same cycle. The request is accepted when
+   the record of ``slip_req.pkt`` is active in cycle ``t`` and ``T`` is at
+   most ``num_data + 1``. Otherwise it is discarded, which covers requests
+   whose window lies beyond the packet's last window and requests before the
+   decision. An accepted request moves window ``T`` of its packet, and with
+   it every later window, one sample later when ``late`` is 1 and one sample
+   earlier when it is 0. The framer answers every accepted request with
+   ``slip_ack``, ``slip_ack_req`` and ``slip_ack_win = T`` in cycle ``t + 1``.
+   The derotator moves its window grid by the same answer.
+
+   The window that a slip moves depends only on the window it was measured
+   on, so input gaps never change it. Six windows are enough for every gap
+   pattern and every setting the commit check allows. The request arrives at
+   most 640 cycles after window ``slip_win`` was issued. By then the framer
+   has issued at most two more windows, since it spaces them by ``P / 2``
+   cycles, and the input has run at most ``P + CP / 2 + 936`` pairs past the
+   first pair of window ``slip_win``. Window ``T`` therefore has not been
+   issued and its first pair lies at least 180 pairs ahead of the input,
+   so the derotator has not passed its start. An assertion checks that
+   window ``T`` has not been issued when the request is accepted.
 
 Abort
    ``seq_abort`` in cycle ``t`` deactivates both records and clears their slip
@@ -205,7 +220,9 @@ Re-arm index
    some bounds, each of them takes one cycle, so ``rearm`` comes at most
    ``num_data + 3`` cycles after the decision. The slips counted in ``R`` are
    those the framer acknowledged (``slip_ack`` for ``cur_pkt``) at least one
-   cycle before the final bound is passed.
+   cycle before the final bound is passed. Every accepted slip is
+   acknowledged before the input reaches the window it moves, which lies
+   before ``R``, so ``R`` counts every accepted slip of the packet.
 
 Strobes
    Every strobe of the sequencer is registered and high in the cycle after
@@ -252,7 +269,7 @@ Latencies
    * - decision in cycle ``d``
      - issue no earlier than ``d + 2``
    * - accepted slip in cycle ``t``
-     - ``slip_ack`` in ``t + 1``, issue no earlier than ``t + 2``
+     - ``slip_ack`` in ``t + 1``, next issue no earlier than ``t + 2``
    * - last window issued in cycle ``I``
      - ``pkt_done`` in ``I + 260``
    * - sample cycle carrying sample ``R - 1``
@@ -297,12 +314,14 @@ Ports
    * - ``dec_valid``, ``dec_ok``, ``dec_pkt``, ``dec_start_sidx``
      - in
      - fine-timing decision and the packet bit it belongs to
-   * - ``slip_valid``, ``slip_req``
+   * - ``slip_valid``, ``slip_req``, ``slip_win``
      - in
-     - slip request (``ck_slip_req_t``)
-   * - ``slip_ack``, ``slip_ack_req``
+     - slip request (``ck_slip_req_t``) and the number of the window it was
+       measured on (11 bits)
+   * - ``slip_ack``, ``slip_ack_req``, ``slip_ack_win``
      - out
-     - accepted slip request, to the sequencer
+     - accepted slip request and the number of the first window it moves,
+       to the sequencer and the derotator
    * - ``seq_abort``
      - in
      - drop every packet not yet issued

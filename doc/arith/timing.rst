@@ -158,9 +158,8 @@ The checks, in this order of priority, give the reason code of the decision.
      - Every check below passes.
    * - 1
      - ``LATE``
-     - The first position pair that reached the running sum after the
-       search opened starts after theta_s, so lambda(theta_s) was missed
-       (see the section on the opening deadline).
+     - The pair that completes the plateau fall lies after pair
+       floor(theta_s / 2) + 256 (see the section on the opening deadline).
    * - 2
      - ``NO_PATH``
      - lambda1 is 0, or S is 0 at every position of the LS2 window.
@@ -326,11 +325,21 @@ whichever is later.
 Opening deadline
 ~~~~~~~~~~~~~~~~
 
-The running sum must see lambda(theta_s). It does when ``fall_valid`` is
-asserted no later than 10 cycles after pair floor(theta_s / 2) + 256 enters.
-When it comes later, the decision is given with reason ``LATE``. With a
-``search_offset`` of -64, for example, ``fall_valid`` may come up to 234 cycles
-after ``rot_*`` carried sample ``fall_sidx``. With the detector's latency of 20
-cycles and the derotator's 12, the deadline is met whenever ``plateau_hold``
-minus ``search_offset`` is at most 516, which holds for every hold when the
-offset is -261 or more.
+The running sum must see lambda(theta_s), and the decision says whether it
+could by comparing pair indices, so input gaps never change it. Let ``f`` be
+the pair that completes the plateau fall, the pair holding sample
+``fall_sidx + hold - 1`` with ``hold = max(1, plateau_hold)``. It is the pair
+that entered on ``rot_*`` nine cycles before ``fall_valid``, since the
+detector strobes ``fall_valid`` 22 cycles and the derotator delivers a pair
+13 cycles after the pair is presented on ``smp_*``. Let ``q`` be
+floor(theta_s / 2) + 256, the pair that completes position pair
+floor(theta_s / 2). The decision has reason ``LATE`` when ``f - q``, taken as
+a signed 15-bit number, is above zero.
+
+When ``f`` is ``q`` or earlier, ``fall_valid`` comes at most nine cycles
+after pair ``q`` enters, whatever the gaps, and the search opens before
+lambda of position pair floor(theta_s / 2) reaches the running sum 12 cycles
+after pair ``q`` enters. An assertion checks that the sum then sees
+lambda(theta_s). The opening is never late when ``plateau_hold`` minus
+``search_offset`` is at most 512, which holds for every hold when the offset
+is -257 or more.
