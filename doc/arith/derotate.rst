@@ -152,8 +152,9 @@ Slips
 
 ``slip_valid`` with ``slip_pkt``, ``slip_late`` and ``slip_win`` in cycle
 ``t`` is taken when the grid is running (catch-up or tracking),
-``slip_pkt`` equals ``plan_pkt`` of the running grid, and ``acq_valid`` is
-presented neither in cycle ``t`` nor in cycle ``t - 1``. It moves boundary
+``slip_pkt`` equals ``plan_pkt`` of the running grid, ``plan_valid`` is not
+presented in cycle ``t``, and ``acq_valid`` is presented neither in cycle
+``t`` nor in cycle ``t + 1``. It moves boundary
 ``slip_win`` and every later boundary one sample later when ``slip_late`` is
 1 and one sample earlier when it is 0. Any other slip is ignored. The framer
 sends a slip at least five cycles before the pair holding the moved
@@ -168,7 +169,7 @@ A correction on port ``i`` in cycle ``t`` was measured on window
 ``w = corr_win[i]`` and lands at window ``L = w + 6``. It is accepted when
 the grid is running, its ``pkt`` equals ``plan_pkt`` of the running grid,
 ``L`` is at most ``1 + num_data``, and ``acq_valid`` is presented neither in
-cycle ``t`` nor in cycle ``t - 1``. Any other correction is discarded
+cycle ``t`` nor in cycle ``t + 1``. Any other correction is discarded
 without a trace. A delta is the frequency error that its source measured, in
 units of the phase step, so the derotator subtracts it: the negated deltas
 of the corrections accepted for one landing window add to a pending sum (32
