@@ -42,9 +42,12 @@ def block_exponent(schedule):
 def error_bound(schedule):
     """Worst complex error of a bin in output LSBs for a schedule, without saturation."""
     shift = schedule_bits(schedule)
-    bound = 0.71
+    half = np.sqrt(2.0) / 2.0
+
+    # Use the exact half-LSB magnitude, which the document rounds to 0.71
+    bound = half
     for s in range(8):
-        stage_error = 0.71 * shift[s] + (2.71 if s % 2 == 1 else 0.0)
+        stage_error = half * shift[s] + (2.0 + half if s % 2 == 1 else 0.0)
         later_shifts = sum(shift[s + 1:])
         bound += stage_error * 2.0 ** (6 - s - later_shifts)
     return bound

@@ -30,7 +30,7 @@ def test_bins_within_the_schedule_bound(schedule):
 def test_bound_values_of_the_document():
     assert round(fft.error_bound(0x155), 1) == 16.2
     assert round(fft.error_bound(0x1FF), 1) == 4.8
-    assert abs(fft.error_bound(0x01F) - 43.3) < 0.1
+    assert round(fft.error_bound(0x01F), 1) == 43.3
 
 
 def test_extreme_inputs_with_all_shifts():

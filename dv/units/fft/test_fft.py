@@ -1,4 +1,4 @@
-"""FFT unit tests against NumPy and the bit-exact arithmetic model."""
+"""FFT unit tests against NumPy and the reference model."""
 
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -7,20 +7,21 @@ import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge, Timer
 
-import fft_fixed as model
+from ck_model import fft as model
 
-LATENCY = 302
-PAIRS = model.PAIRS
-SAMPLE_MAX = (1 << (model.IN_W - 1)) - 1
-SAMPLE_MIN = -(1 << (model.IN_W - 1))
+LATENCY = model.LATENCY
+PAIRS = model.LANE_N
+IN_W = 12
+SAMPLE_MAX = (1 << (IN_W - 1)) - 1
+SAMPLE_MIN = -(1 << (IN_W - 1))
 TAG_W = 19
 PKT_BIT = TAG_W - 1
 SHIFT_W = 9
-SAMPLE_MASK = (1 << model.IN_W) - 1
+SAMPLE_MASK = (1 << IN_W) - 1
 LEAD_CYCLES = 5
 DRAIN_CYCLES = LATENCY + PAIRS + 40
 BOUND_SLACK = 1.001
-DEFAULT_SCHEDULE = 0x155
+DEFAULT_SCHEDULE = model.DEFAULT_SCHEDULE
 USED_BINS = np.r_[1:201, 312:512]
 
 
@@ -39,7 +40,7 @@ def ofdm_symbol(rng, level_dbfs=-12.0):
     spectrum = np.zeros(model.FFT_N, dtype=complex)
     spectrum[USED_BINS] = rng.choice([-1.0, 1.0], USED_BINS.size) + 1j * rng.choice([-1.0, 1.0], USED_BINS.size)
     time = np.fft.ifft(spectrum)
-    time *= (1 << (model.IN_W - 1)) * 10 ** (level_dbfs / 20) / np.sqrt(np.mean(np.abs(time) ** 2))
+    time *= (1 << (IN_W - 1)) * 10 ** (level_dbfs / 20) / np.sqrt(np.mean(np.abs(time) ** 2))
     return quantize(time)
 
 
@@ -66,9 +67,9 @@ def pack_stimulus(valid, first, tag, shift1, shift0, pair, reset=0):
     data = 0
     for element in (1, 0):
         sample = pair[element]
-        data = (data << model.IN_W) | (int(sample.imag) & SAMPLE_MASK)
-        data = (data << model.IN_W) | (int(sample.real) & SAMPLE_MASK)
-    return (word << (4 * model.IN_W)) | data
+        data = (data << IN_W) | (int(sample.imag) & SAMPLE_MASK)
+        data = (data << IN_W) | (int(sample.real) & SAMPLE_MASK)
+    return (word << (4 * IN_W)) | data
 
 
 def build_stimulus(windows, gaps, slot_schedules, rng, scramble=False):
@@ -146,12 +147,20 @@ async def run(dut, words):
     return records
 
 
+def model_symbol(window):
+    """Output pairs (k, bin k, bin k + 256) of one window in output order, exponent and flag."""
+    result = model.fft(window.samples.real, window.samples.imag, window.schedule)
+    k, low, high = model.output_stream(result)
+    pairs = [(int(k[j]), low[j], high[j]) for j in range(PAIRS)]
+    return pairs, result.exponent, bool(result.overflow[0])
+
+
 def check_windows(dut, windows, records):
     """Compare every symbol with the model bit for bit and with NumPy within the bound."""
     assert len(records) == PAIRS * len(windows), (
         f"expected {PAIRS * len(windows)} output pairs, got {len(records)}"
     )
-    bit_reversed = [model.bit_reverse(j, 8) for j in range(PAIRS)]
+    bit_reversed = [int(k) for k in model.bitrev(np.arange(PAIRS), 8)]
     summary = []
     for number, window in enumerate(windows):
         symbol = records[PAIRS * number : PAIRS * (number + 1)]
@@ -165,7 +174,7 @@ def check_windows(dut, windows, records):
             assert record.k == bit_reversed[j], f"{name}: fft_k {record.k} at output {j}"
             assert record.tag == window.tag, f"{name}: tag {record.tag:x}, expected {window.tag:x}"
 
-        pairs, exponent, overflow = model.fft_symbol(window.samples, window.schedule)
+        pairs, exponent, overflow = model_symbol(window)
         assert symbol[0].exp == exponent, f"{name}: fft_exp {symbol[0].exp}, expected {exponent}"
         assert symbol[-1].ovf == int(overflow), f"{name}: fft_ovf {symbol[-1].ovf}, model {overflow}"
 
@@ -184,7 +193,7 @@ def check_windows(dut, windows, records):
                 mismatches += 1
         assert mismatches == 0, f"{name}: {mismatches} pairs differ from the model"
 
-        reference = np.fft.fft(window.samples) * model.output_scale(exponent)
+        reference = np.fft.fft(window.samples) * 2.0 ** (4 - exponent)
         error = np.abs(output - reference)
         bound = model.error_bound(window.schedule) * BOUND_SLACK
         if not overflow:
@@ -346,7 +355,7 @@ async def test_reset(dut):
     rest = [record for record in records if record.cycle >= reset_start]
     expected = reset_start - (cut.first_cycle + LATENCY)
     assert len(before) == expected, f"{len(before)} pairs before the reset, expected {expected}"
-    pairs, _, _ = model.fft_symbol(cut.samples, cut.schedule)
+    pairs, _, _ = model_symbol(cut)
     for j, record in enumerate(before):
         assert record.cycle == cut.first_cycle + LATENCY + j, f"cut symbol: output {j} in cycle {record.cycle}"
         low, high = unpack_bins(record.data)
