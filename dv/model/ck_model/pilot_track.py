@@ -78,6 +78,12 @@ def pilot_angles(y_re, y_im, h_re, h_im, pilot_qpsk, ant_mask):
     return np.array([normalized_angle(int(r), int(i)) for r, i in zip(u_re, u_im)])
 
 
+def nco_delta(fr, cp_long):
+    """Correction for a frequency state, fr per sample in 2^-32 turn."""
+    fr_short = int(saturate(int(fr) >> 8, 24)[0])
+    return int(saturate(round_shift(fr_short * K_CONSTANT[cp_long], 16), 22)[0])
+
+
 @dataclass
 class InFlight:
     version: int
@@ -162,8 +168,7 @@ class Tracker:
 
         # Issue an NCO correction
         if s.nco_en and self.nco is None and nco_ver == self.last_version:
-            fr_short = int(saturate(self.fr >> 8, 24)[0])
-            delta = int(saturate(round_shift(fr_short * K_CONSTANT[s.cp_long], 16), 22)[0])
+            delta = nco_delta(self.fr, s.cp_long)
             if delta != 0:
                 version = (nco_ver + 1) % 16
                 self.nco = InFlight(version=version, fc=delta * s.period, off=(delta * 511) >> 1)

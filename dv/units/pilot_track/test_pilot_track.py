@@ -4,7 +4,7 @@ A Python plant plays the derotator, the framer and the channel: it makes the
 pilots of every data symbol from a true phase and timing drift, applies the
 tracker's NCO corrections and window slips some symbols later and numbers
 the versions in the tags. Every tracker output is checked against the
-bit-exact model, and the filtered phase and slope against the true ones.
+reference model, and the filtered phase and slope against the true ones.
 """
 
 import cmath
@@ -13,10 +13,12 @@ import os
 import random
 
 import cocotb
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-import track_model as tm
+from ck_model import pilot_track
+from ck_model.fixed import round_shift, saturate, wrap
 
 NUM_ANT = int(os.environ.get("CK_TRACK_NUM_ANT", "4"))
 SEED = 20261220
@@ -37,6 +39,30 @@ def log(message):
 
 def wrap_turns(value):
     return (value + 0.5) % 1.0 - 0.5
+
+
+def signed_bin(value):
+    return int(pilot_track.signed_bins([value])[0])
+
+
+def new_tracker(bins, gains=DEFAULT_GAINS, nco_en=0, slip_en=0, cp_long=0, ant_mask=0xF):
+    settings = pilot_track.TrackSettings(*gains, nco_en=nco_en, slip_en=slip_en, cp_long=cp_long, ant_mask=ant_mask)
+    return pilot_track.Tracker(settings=settings, norm=pilot_track.normalizer(bins), pilot_bins=np.asarray(bins))
+
+
+def pilot_angles(values, estimates, qpsk, ant_mask):
+    """Measured angle of every pilot from (re, im) per pilot and antenna."""
+    y = np.asarray(values).transpose(1, 0, 2)
+    h = np.asarray(estimates).transpose(1, 0, 2)
+    angles = pilot_track.pilot_angles(y[..., 0], y[..., 1], h[..., 0], h[..., 1], np.asarray(qpsk), ant_mask)
+    return [int(angle) for angle in angles]
+
+
+def track_symbol(model, theta, tag, chest_delta=None):
+    """Step the model over one data symbol, starting the packet at index 0."""
+    if tag["index"] == 0:
+        model.start(chest_delta)
+    return model.step(tag["index"], theta, tag["nco_ver"], tag["slip"])
 
 
 def tag_bits(pkt, index, last, slip, nco_ver):
@@ -196,9 +222,8 @@ async def run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings, 
     per-symbol records. Results are matched to symbols in order, so the next
     symbol's pilots may arrive before the previous result."""
     gains, nco_en, slip_en, cp_long, ant_mask, chest_delta = settings
-    pilots_signed = [tm.signed_bin(b) for b in bins]
-    model = tm.Tracker(bins)
-    model_settings = (*gains, nco_en, slip_en, cp_long)
+    pilots_signed = [signed_bin(b) for b in bins]
+    model = new_tracker(bins, gains, nco_en, slip_en, cp_long, ant_mask)
     failures = []
     records = []
     waiting = []
@@ -206,17 +231,17 @@ async def run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings, 
 
     # Check one symbol once its result and correction window have passed
     def check(m, tag, values, last_pilot_cycle):
-        theta = [tm.pilot_angle(values[j], estimates[j], qpsk[j], ant_mask) for j in range(16)]
-        want = model.step(theta, tag, model_settings, chest_delta)
+        theta = pilot_angles(values, estimates, qpsk, ant_mask)
+        want = track_symbol(model, theta, tag, chest_delta)
         cycle, tag_out, phase, slope = monitor.trk[trk_base + m]
         corr = [c for c in monitor.corr if c[0] == cycle + CORR_AFTER_TRK]
         slip = [c for c in monitor.slip if c[0] == cycle]
         where = f"symbol {m}"
         want_tag = tag_bits(pkt, m, tag["last"], tag["slip"], tag["nco_ver"])
-        if (tag_out, phase, slope) != (want_tag, want["phase"], want["slope"]):
+        if (tag_out, phase, slope) != (want_tag, want.phase, want.slope):
             failures.append(
                 f"{where}: tag {tag_out:x} phase {phase} slope {slope}, "
-                f"want {want_tag:x} {want['phase']} {want['slope']}"
+                f"want {want_tag:x} {want.phase} {want.slope}"
             )
         latency = cycle - (last_pilot_cycle + 1)
         if m == num_symbols - 1:
@@ -224,11 +249,11 @@ async def run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings, 
         if latency_limit is not None and latency > latency_limit:
             failures.append(f"{where}: result {latency} cycles after the last pilot, limit {latency_limit}")
         got_corr = corr[0][2] if corr else None
-        if len(corr) > 1 or got_corr != want["correction"]:
-            failures.append(f"{where}: correction {corr}, want {want['correction']}")
+        if len(corr) > 1 or got_corr != want.correction:
+            failures.append(f"{where}: correction {corr}, want {want.correction}")
         got_slip = slip[0][2] if slip else None
-        if len(slip) > 1 or got_slip != want["slip_late"]:
-            failures.append(f"{where}: slip {slip}, want {want['slip_late']}")
+        if len(slip) > 1 or got_slip != want.slip_late:
+            failures.append(f"{where}: slip {slip}, want {want.slip_late}")
 
         # The plant applies what the tracker asked for
         if got_corr is not None:
@@ -674,13 +699,13 @@ async def first_symbol_order(dut):
     log(f"order: schedule cycle 0 is monitor cycle {base}")
 
     # Compare with the model on the new estimates
-    model = tm.Tracker(bins)
+    model = new_tracker(bins)
     results = monitor.trk[trk_before:]
     if len(results) != num_symbols:
         failures.append(f"{len(results)} tracker results for {num_symbols} data symbols")
     for (m, ready, tag, values, last_pilot), result in zip(symbols, results):
-        theta = [tm.pilot_angle(values[j], new_estimates[j], qpsk[j], 0xF) for j in range(16)]
-        want = model.step(theta, tag, (*DEFAULT_GAINS, 0, 0, 0), chest_delta)
+        theta = pilot_angles(values, new_estimates, qpsk, 0xF)
+        want = track_symbol(model, theta, tag, chest_delta)
         cycle, tag_out, phase, slope = result
         cycle -= base
         want_tag = tag_bits(pkt, m, tag["last"], 0, tag["nco_ver"])
@@ -688,10 +713,10 @@ async def first_symbol_order(dut):
             f"order symbol {m}: sym_ready {ready}, last pilot {last_pilot}, result {cycle} "
             f"({cycle - ready} after sym_ready), phase error {wrap_turns(phase / 65536 - plant.phase(m)):+.5f} turn"
         )
-        if (tag_out, phase, slope) != (want_tag, want["phase"], want["slope"]):
+        if (tag_out, phase, slope) != (want_tag, want.phase, want.slope):
             failures.append(
                 f"symbol {m}: tag {tag_out:x} phase {phase} slope {slope}, "
-                f"want {want_tag:x} {want['phase']} {want['slope']}"
+                f"want {want_tag:x} {want.phase} {want.slope}"
             )
         if cycle - ready > EQUALIZER_DEADLINE:
             failures.append(f"symbol {m}: result {cycle - ready} cycles after sym_ready, limit {EQUALIZER_DEADLINE}")
@@ -704,8 +729,8 @@ def round_trip_delta(chest_delta, cp_long):
     """The correction the tracker would derive from a frequency state of
     chest_delta times the symbol period."""
     period = 640 if cp_long else 576
-    freq = tm.wrap(tm.sat(chest_delta, 22) * period, 32)
-    return tm.sat(tm.rnd(tm.sat(freq >> 8, 24) * tm.K_CONSTANT[cp_long], 16), 22)
+    freq = int(wrap(int(saturate(chest_delta, 22)[0]) * period, 32))
+    return pilot_track.nco_delta(freq, cp_long)
 
 
 @cocotb.test()
@@ -760,7 +785,7 @@ def exact_pilot(target, estimate, qpsk):
         for d_re in range(-5, 6):
             for d_im in range(-5, 6):
                 row = [(base[0][0] + d_re, base[0][1] + d_im)] + base[1:]
-                if tm.pilot_angle(row, estimate, qpsk, 0xF) == tm.wrap(target, 16):
+                if pilot_angles([row], [estimate], [qpsk], 0xF)[0] == int(wrap(target, 16)):
                     return row
     raise AssertionError(f"no bins give the angle {target}")
 
@@ -768,8 +793,8 @@ def exact_pilot(target, estimate, qpsk):
 def predicted_phase(model):
     """Unrounded phase prediction of the model's next symbol, with version 1
     in the tag."""
-    c = model.nco is not None and model.nco[0] == 1
-    return (model.ph + model.fr - (model.nco[2] if c else 0)) % tm.MOD32
+    c = model.nco is not None and model.nco.version == 1
+    return (model.ph + model.fr - (model.nco.off if c else 0)) % (1 << 32)
 
 
 @cocotb.test()
@@ -786,18 +811,17 @@ async def packet_without_estimator_correction(dut):
     edge_symbol = 3
     edge = (1 << 16) - 2
     num_symbols = 6
-    settings = (*gains, 0, 0, 0)
 
     # Choose the common residual of every symbol ahead of the edge
     def run_model(residuals):
-        model = tm.Tracker(bins)
+        model = new_tracker(bins, gains)
         for m, e in enumerate(residuals):
             if m == 0:
-                model.start(None, 0)
-            phq = tm.rnd(predicted_phase(model), 16) % tm.MOD16
-            theta = [tm.wrap(phq + e, 16)] * 16
+                model.start(None)
+            phq = int(round_shift(predicted_phase(model), 16)) % (1 << 16)
+            theta = [int(wrap(phq + e, 16))] * 16
             tag = {"index": m, "slip": 0, "nco_ver": 1}
-            model.step(theta, tag, settings)
+            track_symbol(model, theta, tag)
         return model
 
     residuals = None
@@ -807,7 +831,7 @@ async def packet_without_estimator_correction(dut):
         before = predicted_phase(model)
         for e in range(-8191, 8192):
             trial = run_model(first + [e])
-            if predicted_phase(trial) % tm.MOD16 == edge:
+            if predicted_phase(trial) % (1 << 16) == edge:
                 residuals = first + [e]
                 break
         if residuals is not None:
@@ -824,20 +848,20 @@ async def packet_without_estimator_correction(dut):
     await FallingEdge(dut.clk)
     dut.chest_corr_valid.value = 0
 
-    model = tm.Tracker(bins)
+    model = new_tracker(bins, gains)
     failures = []
     trk_before = len(monitor.trk)
     for m, e in enumerate(residuals):
         if m == 0:
-            model.start(None, 0)
+            model.start(None)
         php = predicted_phase(model)
-        phq = tm.rnd(php, 16) % tm.MOD16
-        theta = [tm.wrap(phq + e, 16)] * 16
+        phq = int(round_shift(php, 16)) % (1 << 16)
+        theta = [int(wrap(phq + e, 16))] * 16
         values = [exact_pilot(theta[j], estimates[j], qpsk[j]) for j in range(16)]
         tag = {"index": m, "last": int(m == num_symbols - 1), "slip": 0, "nco_ver": 1}
-        want = model.step(theta, tag, settings, None)
+        want = track_symbol(model, theta, tag)
         if m == edge_symbol:
-            log(f"edge: symbol {m} prediction {php % tm.MOD16} mod 2^16, residual {want['dp']}")
+            log(f"edge: symbol {m} prediction {php % (1 << 16)} mod 2^16, residual {want.dp}")
         tag_word = tag_bits(pkt, m, tag["last"], 0, 1)
         for j in range(16):
             dut.pil_valid.value = 1
@@ -853,10 +877,10 @@ async def packet_without_estimator_correction(dut):
             failures.append(f"symbol {m}: {len(results)} results")
             break
         _, tag_out, phase, slope = results[m]
-        log(f"edge symbol {m}: phase {phase} slope {slope}, model {want['phase']} {want['slope']}")
-        if (tag_out, phase, slope) != (tag_word, want["phase"], want["slope"]):
+        log(f"edge symbol {m}: phase {phase} slope {slope}, model {want.phase} {want.slope}")
+        if (tag_out, phase, slope) != (tag_word, want.phase, want.slope):
             failures.append(f"symbol {m}: tag {tag_out:x} phase {phase} slope {slope}, "
-                            f"want {tag_word:x} {want['phase']} {want['slope']}")
+                            f"want {tag_word:x} {want.phase} {want.slope}")
     if monitor.corr or monitor.slip:
         failures.append("a correction or slip with both disabled")
     finish(failures)
