@@ -2,8 +2,8 @@
 
 The harness plays a cycle stimulus and answers the bin store and channel read
 ports from memories that this test fills. Every beat is checked against the
-bit-exact model of the documented arithmetic, and the equalized points of the
-clean symbols against a floating-point equalizer.
+reference model, and the equalized points of the clean symbols against a
+floating-point equalizer.
 """
 
 import os
@@ -17,8 +17,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-import eq_model as em
+from ck_model import equalize
 
+FFT_N = 512
+USED_HALF = 200
 NUM_ANT = int(os.environ.get("CK_EQ_NUM_ANT", "4"))
 PASS_DELAY = 80
 CH_RD_LATENCY = int(os.environ.get("CK_EQ_CH_RD_LATENCY", "2"))
@@ -64,7 +66,7 @@ def pack_pair(values):
 
 
 def random_pilots(rng):
-    candidates = [k for k in range(-em.USED_HALF, em.USED_HALF + 1) if k != 0]
+    candidates = [k for k in range(-USED_HALF, USED_HALF + 1) if k != 0]
     return sorted(rng.sample(candidates, 16))
 
 
@@ -74,7 +76,29 @@ def make_channel(rng, scale):
         np.array([complex(rng.gauss(0, 1), rng.gauss(0, 1)) * 0.7 ** t for t in range(6)])
         for _ in range(NUM_ANT)
     ]
-    return np.array([np.fft.fft(tap, em.FFT_N) for tap in taps]) * scale
+    return np.array([np.fft.fft(tap, FFT_N) for tap in taps]) * scale
+
+
+def pilot_mask(pilots):
+    mask = np.zeros(FFT_N, bool)
+    mask[[k % FFT_N for k in pilots]] = True
+    return mask
+
+
+def float_equalize(y, h, ant_mask, phase_turns, slope_turns):
+    """Floating-point maximum-ratio combining and de-rotation, per FFT bin."""
+    y = np.asarray(y, dtype=float)
+    h = np.asarray(h, dtype=float)
+    yc = y[..., 0] + 1j * y[..., 1]
+    hc = h[..., 0] + 1j * h[..., 1]
+    mask = np.array([(ant_mask >> a) & 1 for a in range(y.shape[0])], dtype=float)[:, None]
+    num = np.sum(mask * yc * np.conj(hc), axis=0)
+    den = np.sum(mask * np.abs(hc) ** 2, axis=0)
+    k = np.arange(FFT_N)
+    k = np.where(k < FFT_N // 2, k, k - FFT_N)
+    with np.errstate(divide="ignore", invalid="ignore"):
+        x = np.where(den > 0, num / den, 0)
+    return x * np.exp(-2j * np.pi * (phase_turns + slope_turns * k))
 
 
 def to_int_pairs(values, width=16):
@@ -110,10 +134,10 @@ class Scenario:
             levels = np.array([-1, 1])
         else:
             levels = np.array([-3, -1, 1, 3])
-        points = self.np_rng.choice(levels, (em.FFT_N,)) + 1j * self.np_rng.choice(levels, (em.FFT_N,))
+        points = self.np_rng.choice(levels, (FFT_N,)) + 1j * self.np_rng.choice(levels, (FFT_N,))
         points = points / np.sqrt(np.mean(np.abs(points) ** 2))
-        k = np.arange(em.FFT_N)
-        k = np.where(k < em.FFT_N // 2, k, k - em.FFT_N)
+        k = np.arange(FFT_N)
+        k = np.where(k < FFT_N // 2, k, k - FFT_N)
         phase, slope = rotate
         turn = np.exp(2j * np.pi * (phase / 65536 + slope / 2**24 * k))
         true = self.channel_true[channel_id] * np.sqrt(2)
@@ -160,15 +184,15 @@ def write_files(directory, scenario, length):
             out.write(f"{word:032x}\n")
     with open(directory / "symbols.hex", "w") as out:
         for symbol_id in range(16):
-            data = scenario.symbol_data.get(symbol_id, np.zeros((NUM_ANT, em.FFT_N, 2), dtype=np.int64))
-            for pair in range(em.FFT_N // 2):
+            data = scenario.symbol_data.get(symbol_id, np.zeros((NUM_ANT, FFT_N, 2), dtype=np.int64))
+            for pair in range(FFT_N // 2):
                 for a in range(NUM_ANT):
                     values = [tuple(int(v) for v in data[a][2 * pair + lane]) for lane in range(2)]
                     out.write(f"{pack_pair(values):016x}\n")
     with open(directory / "channels.hex", "w") as out:
         for channel_id in range(4):
-            data = scenario.channels.get(channel_id, np.zeros((NUM_ANT, em.FFT_N, 2), dtype=np.int64))
-            for pair in range(em.FFT_N // 2):
+            data = scenario.channels.get(channel_id, np.zeros((NUM_ANT, FFT_N, 2), dtype=np.int64))
+            for pair in range(FFT_N // 2):
                 for a in range(NUM_ANT):
                     values = [tuple(int(v) for v in data[a][2 * pair + lane]) for lane in range(2)]
                     out.write(f"{pack_pair(values):016x}\n")
@@ -177,7 +201,7 @@ def write_files(directory, scenario, length):
             out.write(f"{(ant_mask << 16) | (out_scale << 8) | weight_scale:08x}\n")
     mask = 0
     for k in scenario.pilots:
-        mask |= 1 << (k % em.FFT_N)
+        mask |= 1 << (k % FFT_N)
     with open(directory / "mask.hex", "w") as out:
         out.write(f"{mask:0128x}\n")
 
@@ -204,27 +228,24 @@ def expected_symbol(scenario, symbol):
     phase, slope = 0, 0
     if symbol.trk is not None and symbol.trk_match:
         phase, slope = symbol.trk[0], symbol.trk[1]
-    return em.equalize_symbol(
-        scenario.symbol_data[symbol.symbol_id],
-        scenario.channels[symbol.channel_id],
-        ant_mask,
-        out_scale,
-        weight_scale,
+    y = scenario.symbol_data[symbol.symbol_id]
+    h = scenario.channels[symbol.channel_id]
+    settings = equalize.EqualizeSettings(out_scale=out_scale, weight_scale=weight_scale, ant_mask=ant_mask)
+    result = equalize.equalize(
+        y[..., 0], y[..., 1], h[..., 0], h[..., 1], pilot_mask(scenario.pilots), settings, phase, slope,
         symbol.block_exp,
-        phase,
-        slope,
-        scenario.pilots,
     )
+    return list(zip(result.i.tolist(), result.q.tolist(), result.weight.tolist()))
 
 
 def check_reads(reads, data_symbols, failures):
     by_cycle = {r[0]: r for r in reads}
     expected_cycles = set()
     for symbol in data_symbols:
-        for count in range(em.NUM_PAIRS):
+        for count in range(equalize.PASS_PAIRS):
             cycle = symbol.cycle + PASS_DELAY + count
             expected_cycles.add(cycle)
-            pair = (em.FIRST_PAIR + count) % 256
+            pair = (equalize.FIRST_PAIR + count) % 256
             read = by_cycle.get(cycle)
             want = [cycle, 1, symbol.slot, pair, 1, pair]
             if read != want:
@@ -239,14 +260,14 @@ def check_beats(scenario, beats, data_symbols, failures):
     position = 0
     for number, symbol in enumerate(data_symbols):
         want = expected_symbol(scenario, symbol)
-        got = beats[position : position + em.BEATS_PER_SYMBOL]
-        position += em.BEATS_PER_SYMBOL
+        got = beats[position : position + equalize.BEATS]
+        position += equalize.BEATS
         where = f"symbol {number} (pkt {symbol.pkt} index {symbol.index})"
-        if len(got) != em.BEATS_PER_SYMBOL:
+        if len(got) != equalize.BEATS:
             failures.append(f"{where}: {len(got)} beats, want 192")
             return
         first_allowed = symbol.cycle + PASS_DELAY + CH_RD_LATENCY + LANE_LATENCY + 1
-        last_allowed = first_allowed + em.NUM_PAIRS - 1
+        last_allowed = first_allowed + equalize.PASS_PAIRS - 1
         mismatches = 0
         for b, beat in enumerate(got):
             cycle, pkt, last, pkt_first, pkt_last, early_end = beat[:6]
@@ -279,10 +300,10 @@ def check_evm(scenario, beats, data_symbols, failures):
     """Compare the clean symbols with the transmitted points through a
     floating-point equalizer of the same integer inputs."""
     position = 0
-    data_bins = em.data_bins(scenario.pilots)
+    data_bins = equalize.data_bins(pilot_mask(scenario.pilots))
     for number, symbol in enumerate(data_symbols):
-        got = beats[position : position + em.BEATS_PER_SYMBOL]
-        position += em.BEATS_PER_SYMBOL
+        got = beats[position : position + equalize.BEATS]
+        position += equalize.BEATS
         if not symbol.clean:
             continue
         ant_mask, out_scale, _ = scenario.contexts[symbol.pkt]
@@ -292,14 +313,14 @@ def check_evm(scenario, beats, data_symbols, failures):
             lanes.append(complex(beat[6], beat[7]))
             lanes.append(complex(beat[9], beat[10]))
         rtl = np.array(lanes) / (out_scale * 2**7)
-        reference = em.float_equalize(
+        reference = float_equalize(
             scenario.symbol_data[symbol.symbol_id],
             scenario.channels[symbol.channel_id],
             ant_mask,
             phase / 65536,
             slope / 2**24,
         )
-        bins = np.array([k % em.FFT_N for k in data_bins])
+        bins = np.array([k % FFT_N for k in data_bins])
         points = scenario.points[symbol.symbol_id][bins]
         gain = np.vdot(points, reference[bins]) / np.vdot(points, points)
         error_fixed = np.mean(np.abs(rtl - reference[bins]) ** 2) / np.mean(np.abs(reference[bins]) ** 2)
@@ -409,20 +430,20 @@ async def limits_bit_exact(dut):
     scenario.add_channel(0, 2000)
     channel = scenario.channels[0].copy()
     rng = scenario.rng
-    for n in rng.sample(range(em.FFT_N), 60):
+    for n in rng.sample(range(FFT_N), 60):
         channel[:, n, :] = 0
-    for n in rng.sample(range(em.FFT_N), 60):
+    for n in rng.sample(range(FFT_N), 60):
         channel[:, n, :] = np.array([[rng.randint(-3, 3), rng.randint(-3, 3)] for _ in range(NUM_ANT)])
-    for n in rng.sample(range(em.FFT_N), 20):
+    for n in rng.sample(range(FFT_N), 20):
         channel[:, n, :] = -32768
     scenario.channels[0] = channel
     scenario.channel_true[0] = channel[..., 0] + 1j * channel[..., 1]
     full = np.array(
-        [[[rng.randint(-32768, 32767), rng.randint(-32768, 32767)] for _ in range(em.FFT_N)] for _ in range(NUM_ANT)]
+        [[[rng.randint(-32768, 32767), rng.randint(-32768, 32767)] for _ in range(FFT_N)] for _ in range(NUM_ANT)]
     )
     scenario.symbol_data[0] = full
     scenario.symbol_data[1] = full // 64
-    scenario.points[0] = scenario.points[1] = np.zeros(em.FFT_N)
+    scenario.points[0] = scenario.points[1] = np.zeros(FFT_N)
     base = 20
     for number, (pkt, exp) in enumerate([(0, 0), (0, 9), (1, 2)]):
         symbol = Symbol(base + number * PERIOD, number % 2, pkt, number, block_exp=exp, symbol_id=min(number, 1))
@@ -474,7 +495,7 @@ async def reset_mid_pass(dut):
     before = [b for b in beats if b[0] <= reset_begin]
     after = [b for b in beats if b[0] > reset_begin]
     log(f"reset: {len(before)} beats before the reset, {len(after)} after")
-    if not 0 < len(before) < em.BEATS_PER_SYMBOL:
+    if not 0 < len(before) < equalize.BEATS:
         failures.append(f"{len(before)} beats before the reset, want a partial symbol")
     check_reads([r for r in reads if r[0] >= reset_end], [second, third], failures)
     check_beats(scenario, after, [second, third], failures)
