@@ -58,12 +58,22 @@ class OutBuffer:
         self.write = self.slot
         self.partial = 0
 
-    def step(self, beat=None, enable=True, tready=True):
-        """Advance one cycle with an optional arriving beat."""
+    def step(self, beat=None, enable=True, tready=True, reset=False):
+        """Advance one cycle with an optional arriving beat.
+
+        With reset, the port shows the state at the start of the cycle and
+        the buffer is empty at its end.
+        """
         drop_now, lost_now = self.drop_next, self.lost_next
         self.drop_next = self.lost_next = False
         tvalid = bool(self.queue)
         head = self.queue[0] if tvalid else None
+
+        # Empty the ring, the queue and any open packet
+        if reset:
+            self.__init__()
+            return CycleOutput(tvalid=tvalid, word=head, transfer=False, drop=drop_now, early_end_lost=lost_now)
+
         leaving = tvalid and tready
 
         # Decide the fetch from the state at the start of the cycle

@@ -120,3 +120,20 @@ def test_stall_bound_from_any_start():
               f"one more drops from cycle {worst} ({worst - visible} from the visible cycle)")
         assert worst is not None
         assert longest_from(visible, period, beats, arrivals, cycles, 600) == from_visible
+
+
+def test_reset_empties_the_buffer():
+    beats = packet_beats(2, 6)
+    arrivals, positions = schedule(beats, 10)
+    buffer = out_buffer.OutBuffer()
+    shown = []
+    for cycle in range(10 + 288 + positions[191] + 6):
+        out = buffer.step(arrivals.get(cycle), tready=False)
+        shown.append(out.tvalid)
+    assert shown[-1] and buffer.held + len(buffer.queue) == 2 * 192
+
+    # The port shows the state of the reset cycle, then nothing
+    during = buffer.step(reset=True)
+    assert during.tvalid and not during.transfer
+    after = buffer.step(tready=True)
+    assert not after.tvalid and buffer.held == 0 and buffer.visible == 0 and not buffer.open

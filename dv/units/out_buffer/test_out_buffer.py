@@ -1,14 +1,16 @@
-"""Symbol buffer tests against the cycle model of its specification."""
+"""Symbol buffer tests against the reference model's cycle model."""
 
 import os
 import random
+from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
-from out_buffer_model import SYMBOL_BEATS, Cycle, OutBufferModel
+from ck_model import out_buffer
 
+SYMBOL_BEATS = out_buffer.SYMBOL
 SEED = 1220
 EQ_LATENCY = 110
 PASS_CYCLES = 201
@@ -16,6 +18,56 @@ PERIOD = {64: 288, 128: 320}
 EARLY_END = 4
 PKT_FIRST = 1
 PKT_LAST = 2
+
+
+@dataclass
+class Cycle:
+    """Inputs of one cycle."""
+
+    rst_n: bool = True
+    enable: bool = True
+    tready: bool = True
+    beat_valid: bool = False
+    data: int = 0
+    last: bool = False
+    pkt_first: bool = False
+    pkt_last: bool = False
+    pkt: int = 0
+
+
+@dataclass
+class Expected:
+    """Port values of one cycle from the model; head is (data, last, user) or None."""
+
+    tvalid: bool
+    head: tuple
+    drop: bool
+    early_end_lost: bool
+
+
+class Model:
+    """The reference model's buffer stepped with the inputs of one cycle."""
+
+    def __init__(self):
+        self.buffer = out_buffer.OutBuffer()
+        self.drops = 0
+        self.marks = 0
+        self.lost = 0
+
+    def step(self, cycle):
+        beat = None
+        if cycle.beat_valid:
+            beat = {"data": cycle.data, "last": cycle.last, "pkt_first": cycle.pkt_first, "pkt_last": cycle.pkt_last}
+        out = self.buffer.step(beat, cycle.enable, cycle.tready, reset=not cycle.rst_n)
+        head = None
+        if out.tvalid:
+            word = out.word
+            user = int(word.beat["pkt_first"]) | (int(word.beat["pkt_last"]) << 1) | (int(word.early_end) << 2)
+            head = (word.beat["data"], bool(word.beat["last"]), user)
+            self.marks += int(out.transfer and word.early_end)
+        self.drops += int(out.drop)
+        self.lost += int(out.early_end_lost)
+        return Expected(out.tvalid, head, out.drop, out.early_end_lost)
 
 
 def stall_bound(period):
@@ -110,7 +162,7 @@ class Run:
         self.lost = []
         self.tvalid = []
         self.errors = []
-        self.model = OutBufferModel()
+        self.model = Model()
         first_check = next(i for i, c in enumerate(timeline.cycles) if not c.rst_n) + 1
         for i, cycle in enumerate(timeline.cycles):
             expected = self.model.step(cycle)
@@ -149,7 +201,7 @@ class Run:
             if lost:
                 self.lost.append(i)
         log.info(
-            "%s: %d cycles, %d transfers, %d drops, %d lost marks, model: %d drops, %d marks, %d lost",
+            "%s: %d cycles, %d transfers, %d drops, %d lost marks, model: %d drops, %d marks delivered, %d lost",
             name,
             len(timeline.cycles),
             len(self.transfers),
