@@ -13,24 +13,26 @@ from .timing import TimingSettings
 from .pilot_track import Tracker, TrackSettings, normalizer, pilot_angles
 
 # Cycle offsets of the units: the input stage's from the antenna ports, the
-# detector's and derotator's from the pair on smp_*, as their sections count them
+# derotator's from the pair on smp_*, as their sections count them
 INPUT_LATENCY = 2
 DEROTATE_LATENCY = 13
-DETECT_EVENT_LATENCY = 22
-DETECT_ACQ_LATENCY = 44
 TIMING_S_LATENCY = 32
 TIMING_CHECK_LATENCY = 24
-TIMING_OPEN_SLACK = 10
 WINDOW_LATENCY = 4
 SYMBOL_READY_LATENCY = 2
 CHEST_CORRECTION_LATENCY = 238
-CORRECTION_SETUP = 5
 PILOT_QUEUE_LATENCY = 4
 TRACK_RESULT_LATENCY = 53
 TRACK_CORRECTION_LATENCY = 57
 PASS_DELAY = 80
 CH_RD_LATENCY = 2
 EQUALIZE_LATENCY = 25
+
+# Rules counted in samples, so that input gaps change no result
+ORIGIN_PAIRS = 45
+LANDING_WINDOWS = 6
+PIDX_W = 15
+CHEST_WINDOW = 1
 
 
 def smp_cycle(sample):
@@ -40,6 +42,29 @@ def smp_cycle(sample):
 
 def rot_cycle(pair):
     return pair + INPUT_LATENCY + DEROTATE_LATENCY
+
+
+def pair_difference(later, earlier):
+    """Wrapping difference of two pair indices as a signed PIDX_W-bit number."""
+    half = 1 << (PIDX_W - 1)
+    return (later - earlier + half) % (1 << PIDX_W) - half
+
+
+def acquisition_origin(acc_end):
+    """Pair from which the derotator turns the packet: a fixed distance after the accumulation end."""
+    return (acc_end >> 1) + ORIGIN_PAIRS
+
+
+def opening_late(fall, plateau_hold, theta_s):
+    """LATE when the pair completing the plateau fall lies after the pair completing theta_s."""
+    fall_pair = (fall + max(1, plateau_hold) - 1) >> 1
+    open_pair = (theta_s >> 1) + 256
+    return pair_difference(fall_pair, open_pair) > 0
+
+
+def landing_window(measured):
+    """Window at which a correction or a slip measured on a window takes effect."""
+    return measured + LANDING_WINDOWS
 
 
 @dataclass
@@ -71,6 +96,16 @@ class Window:
 
 
 @dataclass
+class Correction:
+    """An NCO correction: arrival cycle, measured and landing windows, delta, and whether it was accepted."""
+    cycle: int
+    measured: int
+    landing: int
+    delta: int
+    accepted: bool
+
+
+@dataclass
 class PacketResult:
     trigger: int
     fall: int
@@ -79,6 +114,7 @@ class PacketResult:
     decision: timing.TimingDecision
     windows: list = field(default_factory=list)
     changes: list = field(default_factory=list)
+    corrections: list = field(default_factory=list)
     slips: list = field(default_factory=list)
     estimate: object = None
     tracks: list = field(default_factory=list)
@@ -104,9 +140,10 @@ class RxResult:
 
 @dataclass
 class FramerState:
-    """Issue cycle and packet period of the latest window of any packet."""
+    """Issue cycle and packet period of the latest window of any packet, and the accepted slip cycles."""
     last_issue: int = None
     last_period: int = None
+    slip_cycles: set = field(default_factory=set)
 
 
 def saturated_pairs(samples, ant_mask):
@@ -142,24 +179,6 @@ def _window_phase(rotation_first, incr, changes, start):
     return phase % (1 << 32), version % 16
 
 
-def _landed(corrections, boundaries):
-    """Changes (boundary, summed delta) that the derotator applies for the corrections so far.
-
-    A boundary presented in cycle p takes the pending sum when a correction
-    from cycle p - 5 or earlier waits and none arrived in cycles p - 4 to p - 1.
-    """
-    changes = []
-    waiting = sorted(corrections)
-    for boundary in boundaries:
-        p = smp_cycle(boundary)
-        ready = [c for c in waiting if c[0] <= p - CORRECTION_SETUP]
-        settling = [c for c in waiting if p - CORRECTION_SETUP < c[0] < p]
-        if ready and not settling:
-            changes.append((boundary, sum(delta for _, delta in ready)))
-            waiting = [c for c in waiting if c not in ready]
-    return changes
-
-
 def beat_pairs(bins):
     """Pass pair that completes each beat, the pair of its higher bin."""
     return (np.asarray(bins)[1::2] + 200) // 2
@@ -189,7 +208,7 @@ def acquire(masked, tables, config, metrics, search=0):
     acquisition completes), the first derotated sample and the decision cycle.
     """
     period = config.period
-    hold = max(1, config.detect.plateau_hold)
+    hold = config.detect.plateau_hold
     found = detect.detect(masked, tables.short_coef, config.detect, start=search,
                           angle_of=lambda x, y: common.cordic_angle(x, y, 20, 16), met=metrics)
     events = [(event.kind, event.sample) for event in found.events]
@@ -197,17 +216,15 @@ def acquire(masked, tables, config, metrics, search=0):
     if acq is None:
         return events, None, None, None
 
-    # Derotate from the first pair after acq_valid
-    acq_cycle = smp_cycle(acq.acc_end) + DETECT_ACQ_LATENCY
-    first = 2 * (acq_cycle + 1 - INPUT_LATENCY)
+    # Derotate from the acquisition origin
+    first = 2 * acquisition_origin(acq.acc_end)
     rotated, _ = derotate.derotate(masked, first, acq.incr)
 
     # Decide the fine timing
     settings = config.timing
     settings.cp_long = config.cp_long
-    fall_cycle = smp_cycle(acq.fall + hold - 1) + DETECT_EVENT_LATENCY
     theta_s = acq.fall + settings.search_offset
-    late = fall_cycle > rot_cycle((theta_s >> 1) + 256) + TIMING_OPEN_SLACK
+    late = opening_late(acq.fall, hold, theta_s)
     try:
         decision = timing.fine_timing(rotated, tables.long_coef, acq.fall, settings, late=late)
     except ValueError:
@@ -310,7 +327,8 @@ def packet_end(packet, config, decision_cycle):
     The sequencer steps a bound from dec_start_sidx + backoff + 512 one period
     at a time, num_data + 1 times, each step in a cycle in which the input has
     passed the bound, and re-arms in the cycle after the final bound R is
-    passed. R counts the slips acknowledged at least one cycle before that.
+    passed. Every accepted slip is acknowledged before the input reaches the
+    window it moves, so R counts all of them.
     """
     period = config.period
     base = packet.decision.start + config.timing.backoff + fft.FFT_N
@@ -318,18 +336,12 @@ def packet_end(packet, config, decision_cycle):
     def passed(bound):
         return smp_cycle(bound - 1) + 1
 
-    slips = [(cycle, 1 if late else -1) for cycle, late, _ in packet.slips]
-    moved = sum(step for _, step in slips)
-    while True:
-        cycle = decision_cycle
-        for j in range(config.num_data + 1):
-            cycle = max(cycle + 1, passed(base + j * period))
-        end = base + (config.num_data + 1) * period + moved
-        final = max(cycle + 1, passed(end))
-        counted = sum(step for accepted, step in slips if accepted + 1 <= final - 1)
-        if counted == moved:
-            return end, final + 1
-        moved = counted
+    cycle = decision_cycle
+    for j in range(config.num_data + 1):
+        cycle = max(cycle + 1, passed(base + j * period))
+    end = base + (config.num_data + 1) * period + packet_slip_total(packet)
+    final = max(cycle + 1, passed(end))
+    return end, final + 1
 
 
 def packet_slip_total(packet):
@@ -358,9 +370,9 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, fr
     period = config.period
     decision = packet.decision
     count = config.num_data + 2
-    boundaries = [decision.start + k * period for k in range(count)]
-    corrections = []
-    pending_slips = []
+    pending = {}
+    moves = {}
+    changes = []
     offset = 0
     ls1 = None
     complete = None
@@ -371,44 +383,53 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, fr
     config.chest.cp_long = config.cp_long
     config.eq.ant_mask = config.ant_mask
 
+    # Accept a correction or slip measured on a window when it lands inside the packet
+    def land(measured, delta, cycle):
+        landing = landing_window(measured)
+        accepted = landing <= count - 1
+        packet.corrections.append(Correction(cycle=cycle, measured=measured, landing=landing, delta=delta,
+                                             accepted=accepted))
+        if accepted:
+            pending[landing] = pending.get(landing, 0) + delta
+
+    def slip(measured, late, cycle):
+        target = landing_window(measured)
+        if target <= count - 1:
+            moves.setdefault(target, []).append(1 if late else -1)
+            packet.slips.append((cycle, late, target))
+            framer.slip_cycles.add(cycle)
+
     for k in range(count):
-        # Find the issue cycle, taking slips accepted before it
-        slip_flag = False
-        while True:
-            start = decision.start + k * period + offset
-            last_pair = (start + fft.FFT_N - 1) >> 1
-            issue = max(decision_cycle + 2, rot_cycle(last_pair) + 2)
-            if framer.last_issue is not None:
-                issue = max(issue, framer.last_issue + framer.last_period // 2)
-            due = [slip for slip in pending_slips if slip[0] < issue]
-            if not due:
-                break
-            for slip in due:
-                pending_slips.remove(slip)
-                offset += 1 if slip[1] else -1
-                slip_flag = True
-                packet.slips.append((slip[0], slip[1], k))
-                issue = max(issue, slip[0] + 2)
-            start = decision.start + k * period + offset
-            last_pair = (start + fft.FFT_N - 1) >> 1
-            issue = max(issue, rot_cycle(last_pair) + 2)
-            if not [slip for slip in pending_slips if slip[0] < issue]:
-                break
+        # Move this window and the later ones by the slips that target it
+        steps = moves.pop(k, [])
+        offset += sum(steps)
+        start = decision.start + k * period + offset
+
+        # Issue once the last pair is present, spaced from the previous window and not after a slip
+        last_pair = (start + fft.FFT_N - 1) >> 1
+        issue = max(decision_cycle + 2, rot_cycle(last_pair) + 2)
+        if framer.last_issue is not None:
+            issue = max(issue, framer.last_issue + framer.last_period // 2)
+        while issue - 1 in framer.slip_cycles:
+            issue += 1
         if start + fft.FFT_N > samples.shape[1]:
             break
         framer.last_issue = issue
         framer.last_period = period
 
+        # Step the increment at the first sample of the landing window
+        if k in pending:
+            changes.append((start, pending.pop(k)))
+        packet.changes = list(changes)
+
         # Derotate and transform the window of every antenna
-        changes = _landed(corrections, boundaries)
-        packet.changes = changes
         phase, version = _window_phase(first, packet.incr, changes, start)
         window = np.array([derotate.rotate(row[start:start + fft.FFT_N], phase) for row in samples])
         spectrum = fft.fft(window.real, window.imag, config.fft_shift)
         packet.exponent = spectrum.exponent
         packet.overflow.append(bool(spectrum.overflow.any()))
         kind = "ls1" if k == 0 else "ls2" if k == 1 else "data"
-        tag = Window(kind=kind, index=max(0, k - 2), start=start, issue=issue, slip=slip_flag,
+        tag = Window(kind=kind, index=max(0, k - 2), start=start, issue=issue, slip=bool(steps),
                      version=int(version[0]), last=k == count - 1)
         packet.windows.append(tag)
         output = issue + WINDOW_LATENCY + fft.LATENCY
@@ -422,7 +443,7 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, fr
             packet.estimate = estimate(ls1.re, ls1.im, spectrum.re, spectrum.im, tables.long_qpsk,
                                        config.chest, config.ant_mask)
             cycle = ready + CHEST_CORRECTION_LATENCY
-            corrections.append((cycle, packet.estimate.delta))
+            land(CHEST_WINDOW, packet.estimate.delta, cycle)
             tracker.start(packet.estimate.delta)
             complete = cycle + 1
             continue
@@ -438,9 +459,9 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, fr
         track.cycle = entries[-1] + TRACK_RESULT_LATENCY
         packet.tracks.append(track)
         if track.correction is not None:
-            corrections.append((entries[-1] + TRACK_CORRECTION_LATENCY, track.correction))
+            land(k, track.correction, entries[-1] + TRACK_CORRECTION_LATENCY)
         if track.slip_late is not None:
-            pending_slips.append((track.cycle, track.slip_late))
+            slip(k, track.slip_late, track.cycle)
 
         # Equalize with the tracker result present before the pass
         track.applied = track.cycle <= ready + PASS_DELAY - 1
