@@ -47,6 +47,8 @@ module ck_timing
   localparam int unsigned PEAK_LOW_PRODUCT_W = PEAK_SPLIT + FRAC_W + 2;
   localparam int unsigned CHECK_CYCLES = MUL_LATENCY + 3;
   localparam int unsigned CHECK_COUNT_W = $clog2(CHECK_CYCLES);
+  localparam int unsigned FALL_LAG = 9;
+  localparam logic [PIDX_W-1:0] CORR_SPAN = PIDX_W'(PAIRS_PER_SYMBOL);
 
   typedef enum logic [1:0] {
     STATE_IDLE,
@@ -133,6 +135,12 @@ module ck_timing
   logic          [             SIDX_W-1:0]                            estimate;
   logic          [             SIDX_W-1:0]                            start;
   reason_e                                                            reason;
+  logic          [           FALL_LAG-1:0]                            lag_valid;
+  logic          [           FALL_LAG-1:0][PIDX_W-1:0]                lag_pidx;
+  logic                                                               fall_seen;
+  logic          [             PIDX_W-1:0]                            fall_pair;
+  logic          [             PIDX_W-1:0]                            open_gap;
+  logic                                                               late_pair;
 
   assign searching = state != STATE_IDLE;
 
@@ -144,6 +152,40 @@ module ck_timing
       searching_q <= searching;
     end
   end
+
+  // Keep the pairs of the last cycles
+  // The pair that completed the plateau fall entered FALL_LAG cycles before fall_valid, the
+  // detector's latency minus the derotator's, whatever the gaps in between.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_valid <= '0;
+    end else begin
+      lag_valid <= {lag_valid[FALL_LAG-2:0], rot_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lag_pidx <= {lag_pidx[FALL_LAG-2:0], rot_pidx};
+  end
+
+  // Compare the fall's pair with the pair that completes theta_s
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fall_seen <= 1'b0;
+      fall_pair <= '0;
+      late_pair <= 1'b0;
+    end else begin
+      fall_seen <= state == STATE_IDLE && fall_valid && !search_abort;
+      if (state == STATE_IDLE && fall_valid && !search_abort) begin
+        fall_pair <= lag_pidx[FALL_LAG-1];
+      end
+      if (fall_seen) begin
+        late_pair <= !open_gap[PIDX_W-1] && open_gap != '0;
+      end
+    end
+  end
+
+  assign open_gap = fall_pair - (search_first[SIDX_W-1:1] + CORR_SPAN);
 
   // Register the coefficients once for every antenna
   always_ff @(posedge clk) begin
@@ -406,7 +448,7 @@ module ck_timing
 
   // Rank the checks
   always_comb begin
-    if (late) begin
+    if (late_pair) begin
       reason = REASON_LATE;
     end else if (lambda1 == '0 || ls2_energy_value == '0) begin
       reason = REASON_NO_PATH;
@@ -573,6 +615,15 @@ module ck_timing
       |-> peak_high_product[PEAK_HIGH_PRODUCT_W-1:PEAK_HIGH_W] == '0
        && peak_low_product[PEAK_LOW_PRODUCT_W-1:PEAK_SPLIT+FRAC_W] == '0)
   else $error("ck_timing: scaled lambda1 wider than the comparison");
+
+  a_fall_pair_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == STATE_IDLE && fall_valid && !search_abort |-> lag_valid[FALL_LAG-1])
+  else $error("ck_timing: no pair entered where the plateau fall completed");
+
+  a_opening_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) state == STATE_CHECK && !late_pair |-> !late)
+  else $error("ck_timing: the running sum missed lambda(theta_s) of a search that was not late");
 
   a_check_position :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -9,10 +9,10 @@ from dataclasses import asdict, dataclass, field
 
 import numpy as np
 
-from ck_model import air, channel
+from ck_model import air, channel, timing
+from ck_model.rx import opening_late
 from ck_model.seeds import named_rng
-from timing_fixed import (REASON_LATE, REASON_NAMES, REASON_NO_PATH, REASON_OK, REASON_POLARITY,
-                          REASON_WEAK, TimingSettings, fine_timing, metrics)
+from ck_model.timing import REASON_LATE, REASON_NO_PATH, REASON_OK, REASON_POLARITY, REASON_WEAK
 
 CASE_WORDS = 23
 RESET_CYCLES = 3
@@ -20,7 +20,8 @@ NEVER = 0xFFFF
 FALL_DELAY = 16
 DETECTOR_DELAY = 64
 CORR_PAIRS = air.FFT_N // 2
-OPEN_DEADLINE = 10
+FALL_LAG = 9
+REASON_NAMES = ["ok", "late", "no path", "polarity", "weak"]
 LATENCY_ENERGY = 32
 LATENCY_CHECK = 24
 TABLES = air.make_tables()
@@ -76,12 +77,14 @@ CASES = [
     Case("gaps_and_wrap", paths=[(0, 0.5), (40, 1.0)], snr_db=10.0, nc=48, gap_rate=0.3,
          pidx_base=(0x10000 - 1300) // 2, isi_free=True),
     Case("abort_and_reopen", paths=[(0, 0.7), (5, 1.0)], nc=16, abort_after=20),
-    Case("abort_and_reopen_at_once", paths=[(0, 0.7), (5, 1.0)], nc=16, abort_after=241,
+    Case("abort_and_reopen_at_once", paths=[(0, 0.7), (5, 1.0)], nc=16, abort_after=232,
          reopen_after=1, reopen_shift=48),
     Case("reset_before_search", paths=[(0, 0.7), (5, 1.0)], nc=16, reset_after=-400),
     Case("reset_during_search", paths=[(0, 0.7), (5, 1.0)], nc=16, reset_after=20, expect=None),
-    Case("fall_at_deadline", nc=8, fall_late=OPEN_DEADLINE),
-    Case("fall_after_deadline", nc=8, fall_late=OPEN_DEADLINE + 1, expect=REASON_LATE),
+    Case("fall_at_deadline", nc=8, fall_late=0),
+    Case("fall_after_deadline", nc=8, fall_late=1, expect=REASON_LATE),
+    Case("fall_at_deadline_with_gaps", nc=8, fall_late=0, gap_rate=0.3),
+    Case("fall_after_deadline_with_gaps", nc=8, fall_late=1, gap_rate=0.3, expect=REASON_LATE),
 ]
 
 LARGE_ONLY = [
@@ -97,9 +100,38 @@ def settings_of(case):
     search_len = case.search_len
     if search_len is None:
         search_len = period - case.nc - 2 * case.tol
-    return TimingSettings(nc=case.nc, backoff=case.backoff, search_offset=-case.nc,
-                          search_len=search_len, tol=case.tol, peak_frac=case.peak_frac,
-                          cp_long=case.cp == air.CP_LONG)
+    return timing.TimingSettings(nc=case.nc, backoff=case.backoff, search_offset=-case.nc,
+                                 search_len=search_len, tol=case.tol, ls2_peak_frac=case.peak_frac,
+                                 cp_long=int(case.cp == air.CP_LONG))
+
+
+def metrics(capture, long_coef):
+    """Rounded correlation of every antenna and lambda at every full window, by the model's stages."""
+    count = capture.shape[1] - air.FFT_N + 1
+    rounded = [timing.correlate(row, long_coef, 0, count) for row in capture]
+    fr_re = np.array([re for re, _ in rounded])
+    fr_im = np.array([im for _, im in rounded])
+    return fr_re, fr_im, timing.path_metric(rounded)
+
+
+def decide(capture, settings, fall_index, base_sidx, late):
+    """The model's decision with its positions as 16-bit sample indices of the unit."""
+    decision = timing.fine_timing(capture, TABLES.long_coef, fall_index, settings, late=late)
+    for name in ("start", "estimate", "theta1", "theta2", "p1"):
+        setattr(decision, name, (base_sidx + getattr(decision, name)) & 0xFFFF)
+    return decision
+
+
+def fields_of(decision):
+    return {name: getattr(decision, name) for name in ("ok", "reason", "start", "estimate", "theta1", "theta2", "p1")}
+
+
+def completing_pair(pair_entries, entry):
+    """Pair that entered FALL_LAG cycles before a plateau fall, which the unit compares."""
+    for pair, when in enumerate(pair_entries):
+        if when == entry - FALL_LAG:
+            return pair
+    raise ValueError(f"no pair entered {FALL_LAG} cycles before the fall in entry {entry}")
 
 
 def channel_taps(case, antenna, rng):
@@ -183,9 +215,9 @@ def build_case(case, num_ant, first_entry):
     fall_index = packet.ls1_start + FALL_DELAY
     base_sidx = 2 * case.pidx_base
     theta_s = fall_index + settings.search_offset
-    fall_entry = pair_entries[(fall_index + DETECTOR_DELAY) // 2]
+    fall_entry = pair_entries[(fall_index + DETECTOR_DELAY) // 2] + FALL_LAG
     if case.fall_late is not None:
-        fall_entry = pair_entries[theta_s // 2 + CORR_PAIRS] + case.fall_late
+        fall_entry = pair_entries[theta_s // 2 + CORR_PAIRS + case.fall_late] + FALL_LAG
     fall2_entry = abort_entry = reset_entry = NEVER
     if case.abort_after is not None:
         abort_entry = fall_entry + case.abort_after
@@ -194,11 +226,15 @@ def build_case(case, num_ant, first_entry):
         reset_entry = fall_entry + case.reset_after
 
     fall2_index = fall_index + case.reopen_shift
+    opening = fall_entry
     if fall2_entry != NEVER:
         theta_s = fall2_index + settings.search_offset
+        opening = fall2_entry
     first_delay, spread = path_span(case)
-    expected = fine_timing(capture, TABLES.long_coef, settings, fall2_index, base_sidx,
-                           late=case.expect == REASON_LATE)
+
+    # Decide a late opening by the pair that completed the fall, as one sample with a hold of one
+    late = opening_late(2 * completing_pair(pair_entries, opening), 1, theta_s)
+    expected = decide(capture, settings, fall2_index, base_sidx, late)
     decisions = int(case.expect is not None or case.profile)
 
     # Find the pairs that complete the last S and the check path
@@ -215,14 +251,14 @@ def build_case(case, num_ant, first_entry):
     table = [first_entry, len(words), case.pidx_base & 0x7FFF, fall_entry, fall2_entry,
              abort_entry, reset_entry, (base_sidx + fall_index) & 0xFFFF,
              (case.pkt << 1) | int(settings.cp_long), settings.nc, settings.backoff,
-             settings.search_offset & 0xFFF, settings.search_len, settings.tol, settings.peak_frac,
+             settings.search_offset & 0xFFF, settings.search_len, settings.tol, settings.ls2_peak_frac,
              (base_sidx + fall2_index) & 0xFFFF,
              decisions, (int(expected.ok) << 3) | expected.reason, expected.start, expected.estimate,
              expected.theta1, expected.theta2, expected.p1]
     assert len(table) == CASE_WORDS
     info = {
         "case": asdict(case),
-        "expected": expected.fields(),
+        "expected": fields_of(expected),
         "first_path": (base_sidx + packet.ls1_body + first_delay) & 0xFFFF,
         "spread": spread,
         "period": period,
