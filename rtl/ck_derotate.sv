@@ -19,6 +19,11 @@ module ck_derotate
     input  ck_ctx_slots_t                           ctx_slots,
     input  logic            [       1:0]            corr_valid,
     input  corr_t                                   corr           [          2],
+    input  logic            [ SYM_CNT_W:0]          corr_win       [          2],
+    input  logic                                    slip_valid,
+    input  logic                                    slip_pkt,
+    input  logic                                    slip_late,
+    input  logic            [ SYM_CNT_W:0]          slip_win,
     output logic                                    rot_valid,
     output logic            [PIDX_W-1:0]            rot_pidx,
     output ck_derot_pair_t                          rot_data       [CFG.num_ant],
@@ -34,6 +39,10 @@ module ck_derotate
   localparam int unsigned HALF_W = NCO_W / 2;
   localparam int unsigned SETTLE_CYCLES = 3;
   localparam int unsigned AGE_W = 2;
+  localparam int unsigned ACQ_LATENCY = 44;
+  localparam int unsigned GAP_CNT_W = 6;
+  localparam logic [GRID_W-1:0] LAND_DISTANCE = GRID_W'(3'd6);
+  localparam logic [SIDX_W-1:0] ONE_SAMPLE = SIDX_W'(1'b1);
   localparam int unsigned SINCOS_STAGE = 4;
   localparam int unsigned CMUL_STAGE = SINCOS_STAGE + SINCOS_LATENCY;
   localparam int unsigned ROUND_STAGE = CMUL_STAGE + CMUL_LATENCY;
@@ -65,6 +74,19 @@ module ck_derotate
   logic [GRID_W-1:0] plan_last_q;
   logic [1:0] corr_valid_q;
   corr_t corr_q[2];
+  logic [GRID_W-1:0] corr_land_q[2];
+  logic slip_q;
+  logic slip_pkt_q;
+  logic slip_late_q;
+  logic [GRID_W-1:0] slip_win_q;
+
+  // Acquisition origin
+  logic [ACQ_LATENCY:0] smp_hist_q;
+  logic [GAP_CNT_W-1:0] gap_count_q;
+  logic armed_q;
+  logic [PIDX_W-1:0] origin_q;
+  logic [NCO_W-1:0] acq_keep_q;
+  logic origin_hit;
 
   // Increment state
   logic [NCO_W-1:0] inc_q;
@@ -86,7 +108,6 @@ module ck_derotate
   logic pend_valid_q;
   logic [AGE_W-1:0] pend_age_q;
   logic [VER_W-1:0] ver_q;
-  logic restart_q;
   logic [1:0] accept;
   logic [NCO_W-1:0] accept_delta[2];
   logic [HALF_W+1:0] accept_lo;
@@ -96,6 +117,8 @@ module ck_derotate
   logic [HALF_W-1:0] sum_hi_q;
   logic sum_valid_q;
   logic ready;
+  logic [GRID_W-1:0] pend_win_q;
+  logic [GRID_W-1:0] accept_land;
 
   // Grid state
   grid_state_e grid_q;
@@ -112,6 +135,14 @@ module ck_derotate
   logic hit;
   logic hit_odd;
   logic step_bound;
+  logic slip_take;
+  logic slip_now;
+  logic slip_pend_q;
+  logic slip_pend_late_q;
+  logic [GRID_W-1:0] slip_pend_win_q;
+  logic slip_due;
+  logic slip_due_late;
+  logic [SIDX_W-1:0] step_size;
 
   // Step stage
   logic s2_valid_q;
@@ -200,10 +231,12 @@ module ck_derotate
       acq_q <= 1'b0;
       plan_q <= 1'b0;
       corr_valid_q <= '0;
+      slip_q <= 1'b0;
     end else begin
       acq_q <= acq_valid;
       plan_q <= plan_valid;
       corr_valid_q <= corr_valid;
+      slip_q <= slip_valid;
     end
   end
 
@@ -214,12 +247,50 @@ module ck_derotate
     plan_period_q <= symbol_period(ctx_slots[plan_pkt].cp_long);
     plan_last_q <= GRID_W'(ctx_slots[plan_pkt].num_data) + GRID_W'(2'd2);
     corr_q <= corr;
+    corr_land_q[0] <= corr_win[0] + LAND_DISTANCE;
+    corr_land_q[1] <= corr_win[1] + LAND_DISTANCE;
+    slip_pkt_q <= slip_pkt;
+    slip_late_q <= slip_late;
+    slip_win_q <= slip_win;
+  end
+
+  // Count the gap cycles behind the detector's acquisition
+  // acq_valid belongs to the pair presented ACQ_LATENCY cycles earlier. The origin lies 45
+  // pairs after that pair, which is the next pair plus the gaps in between.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      smp_hist_q  <= '1;
+      gap_count_q <= '0;
+    end else begin
+      smp_hist_q  <= {smp_hist_q[ACQ_LATENCY-1:0], smp_valid};
+      gap_count_q <= gap_count_q + GAP_CNT_W'(!smp_valid) - GAP_CNT_W'(!smp_hist_q[ACQ_LATENCY-1]);
+    end
+  end
+
+  // Hold the acquisition until its origin pair
+  assign origin_hit = armed_q && in_valid_q && in_pidx_q == origin_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+      origin_q <= '0;
+      acq_keep_q <= '0;
+    end else if (acq_q) begin
+      armed_q <= 1'b1;
+      origin_q <= position[SIDX_W-1:1] + PIDX_W'(gap_count_q);
+      acq_keep_q <= $unsigned(acq_incr_q);
+    end else if (origin_hit) begin
+      armed_q <= 1'b0;
+    end
   end
 
   // Accept corrections of the running packet
   for (genvar i = 0; i < 2; i++) begin : g_accept
-    assign accept[i] = corr_valid_q[i] && grid_q != GRID_IDLE && corr_q[i].pkt == grid_pkt_q && !acq_q;
+    assign accept[i] = corr_valid_q[i] && grid_q != GRID_IDLE && corr_q[i].pkt == grid_pkt_q && !acq_q
+        && corr_land_q[i] < last_k_q;
   end
+
+  assign accept_land = accept[0] ? corr_land_q[0] : corr_land_q[1];
 
   // Negate the accepted deltas, since a delta is the measured error that the increment must lose
   for (genvar i = 0; i < 2; i++) begin : g_accept_delta
@@ -253,9 +324,17 @@ module ck_derotate
   assign bound_behind = bound_gap[SIDX_W-1];
   assign in_pair = in_valid_q && in_pidx_q == bound_q[SIDX_W-1:1];
   assign ready = pend_valid_q && pend_age_q >= AGE_W'(SETTLE_CYCLES) && !sum_valid_q;
-  assign hit = grid_q == GRID_TRACK && in_pair && ready;
+  assign hit = grid_q == GRID_TRACK && in_pair && ready && bound_k_q == pend_win_q;
   assign hit_odd = bound_q[0];
   assign step_bound = grid_q == GRID_TRACK ? in_pair : grid_q == GRID_CATCH && bound_behind;
+
+  // Take the framer's slips of the running packet
+  assign slip_take = slip_q && grid_q != GRID_IDLE && slip_pkt_q == grid_pkt_q && !acq_q && !plan_q;
+  assign slip_now = slip_take && slip_win_q == bound_k_q && !step_bound;
+  assign slip_due = slip_take && slip_win_q == bound_k_q + 1'b1
+      || slip_pend_q && slip_pend_win_q == bound_k_q + 1'b1;
+  assign slip_due_late = slip_take && slip_win_q == bound_k_q + 1'b1 ? slip_late_q : slip_pend_late_q;
+  assign step_size = SIDX_W'(period_q) + (slip_due ? (slip_due_late ? ONE_SAMPLE : -ONE_SAMPLE) : '0);
 
   // Follow the window grid
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,12 +346,16 @@ module ck_derotate
       period_q <= '0;
       grid_pkt_q <= 1'b0;
       next_sidx_q <= '0;
+      slip_pend_q <= 1'b0;
+      slip_pend_late_q <= 1'b0;
+      slip_pend_win_q <= '0;
     end else begin
       if (in_valid_q) begin
         next_sidx_q <= {in_pidx_q + 1'b1, 1'b0};
       end
       if (acq_q) begin
         grid_q <= GRID_IDLE;
+        slip_pend_q <= 1'b0;
       end else if (plan_q) begin
         grid_q <= GRID_CATCH;
         bound_q <= plan_start_q;
@@ -280,14 +363,32 @@ module ck_derotate
         last_k_q <= plan_last_q;
         period_q <= plan_period_q;
         grid_pkt_q <= plan_pkt_q;
-      end else if (step_bound) begin
-        bound_q   <= bound_q + SIDX_W'(period_q);
-        bound_k_q <= bound_k_q + 1'b1;
-        if (bound_k_q == last_k_q) begin
-          grid_q <= GRID_IDLE;
+        slip_pend_q <= 1'b0;
+      end else begin
+        if (step_bound) begin
+          bound_q   <= bound_q + step_size;
+          bound_k_q <= bound_k_q + 1'b1;
+          if (bound_k_q == last_k_q) begin
+            grid_q <= GRID_IDLE;
+          end
+        end else begin
+          if (slip_now) begin
+            bound_q <= bound_q + (slip_late_q ? ONE_SAMPLE : -ONE_SAMPLE);
+          end
+          if (grid_q == GRID_CATCH) begin
+            grid_q <= GRID_TRACK;
+          end
         end
-      end else if (grid_q == GRID_CATCH) begin
-        grid_q <= GRID_TRACK;
+
+        // Keep a slip for a later boundary
+        if (step_bound && slip_due) begin
+          slip_pend_q <= 1'b0;
+        end
+        if (slip_take && !slip_now && !(step_bound && slip_win_q == bound_k_q + 1'b1)) begin
+          slip_pend_q <= 1'b1;
+          slip_pend_late_q <= slip_late_q;
+          slip_pend_win_q <= slip_win_q;
+        end
       end
     end
   end
@@ -334,15 +435,11 @@ module ck_derotate
       pend_valid_q <= 1'b0;
       pend_age_q <= '0;
       ver_q <= '0;
-      restart_q <= 1'b0;
+      pend_win_q <= '0;
     end else begin
       if (acq_q) begin
-        inc_q <= $unsigned(acq_incr_q);
-        base_q <= $unsigned(acq_incr_q);
         pend_valid_q <= 1'b0;
         pend_age_q <= '0;
-        ver_q <= '0;
-        restart_q <= 1'b1;
       end else begin
         if (hit) begin
           inc_q <= inc_next;
@@ -351,8 +448,13 @@ module ck_derotate
         if (grid_q == GRID_IDLE) begin
           base_q <= inc_q;
         end
-        if (in_valid_q) begin
-          restart_q <= 1'b0;
+        if (origin_hit) begin
+          inc_q  <= acq_keep_q;
+          base_q <= acq_keep_q;
+          ver_q  <= '0;
+        end
+        if (|accept) begin
+          pend_win_q <= accept_land;
         end
         if (grid_q == GRID_IDLE) begin
           pend_valid_q <= 1'b0;
@@ -377,7 +479,7 @@ module ck_derotate
       s2_first_q <= 1'b0;
     end else begin
       s2_valid_q <= in_valid_q;
-      s2_first_q <= in_valid_q && restart_q;
+      s2_first_q <= origin_hit;
     end
   end
 
@@ -386,7 +488,11 @@ module ck_derotate
     s2_data_q <= in_data_q;
     s2_hit_q  <= hit;
     s2_odd_q  <= hit_odd;
-    if (!hit) begin
+    if (origin_hit) begin
+      step_a_q <= acq_keep_q;
+      step_b_q <= acq_keep_q << 1;
+      s2_ver_q <= '0;
+    end else if (!hit) begin
       step_a_q <= inc_q;
       step_b_q <= inc_q << 1;
       s2_ver_q <= {ver_q, ver_q};
@@ -582,6 +688,54 @@ module ck_derotate
   endproperty
   assert property (p_step_at_odd_boundary)
   else $error("ck_derotate: increment changed inside a pair away from a grid boundary");
+
+  property p_acq_pair_valid;
+    @(posedge clk) disable iff (!rst_n) acq_q |-> smp_hist_q[ACQ_LATENCY];
+  endproperty
+  assert property (p_acq_pair_valid)
+  else $error("ck_derotate: acquisition belongs to a cycle without a pair");
+
+  property p_origin_outside_packet;
+    @(posedge clk) disable iff (!rst_n) origin_hit |-> grid_q == GRID_IDLE;
+  endproperty
+  assert property (p_origin_outside_packet)
+  else $error("ck_derotate: phase restarted while a packet grid runs");
+
+  property p_landing_ahead;
+    @(posedge clk) disable iff (!rst_n) |accept && grid_q == GRID_TRACK |-> accept_land > bound_k_q
+        || accept_land == bound_k_q && !in_pair;
+  endproperty
+  assert property (p_landing_ahead)
+  else $error("ck_derotate: correction arrived after the grid passed its landing window");
+
+  property p_one_landing;
+    @(posedge clk) disable iff (!rst_n)
+      |accept |-> (accept != 2'b11 || corr_land_q[0] == corr_land_q[1])
+        && (!(pend_valid_q || sum_valid_q) || accept_land == pend_win_q);
+  endproperty
+  assert property (p_one_landing)
+  else $error("ck_derotate: corrections for two landing windows pending");
+
+  property p_landing_settled;
+    @(posedge clk) disable iff (!rst_n)
+      grid_q == GRID_TRACK && in_pair && bound_k_q == pend_win_q && (pend_valid_q || sum_valid_q)
+        |-> ready;
+  endproperty
+  assert property (p_landing_settled)
+  else $error("ck_derotate: landing window reached before its correction settled");
+
+  property p_step_only_at_landing;
+    @(posedge clk) disable iff (!rst_n) hit |-> grid_q == GRID_TRACK && in_pair && bound_k_q == pend_win_q;
+  endproperty
+  assert property (p_step_only_at_landing)
+  else $error("ck_derotate: increment stepped away from the landing window start");
+
+  property p_slip_ahead;
+    @(posedge clk) disable iff (!rst_n)
+      slip_take |-> !slip_pend_q && (slip_win_q > bound_k_q || slip_win_q == bound_k_q && !step_bound);
+  endproperty
+  assert property (p_slip_ahead)
+  else $error("ck_derotate: slip moves a boundary the grid has passed");
 
   property p_catch_up_bounded;
     @(posedge clk) disable iff (!rst_n) grid_q == GRID_CATCH |-> ##[1:9] grid_q != GRID_CATCH;

@@ -18,10 +18,12 @@ module ck_framer
     input logic              dec_pkt,
     input logic [SIDX_W-1:0] dec_start_sidx,
 
-    input  logic      slip_valid,
-    input  slip_req_t slip_req,
-    output logic      slip_ack,
-    output slip_req_t slip_ack_req,
+    input  logic                       slip_valid,
+    input  slip_req_t                  slip_req,
+    input  logic      [SYM_CNT_W:0]    slip_win,
+    output logic                       slip_ack,
+    output slip_req_t                  slip_ack_req,
+    output logic      [SYM_CNT_W:0]    slip_ack_win,
 
     input  logic           [     PIDX_W-1:0]            buf_wr_next_pidx,
     output logic                                        buf_rd_en,
@@ -48,6 +50,7 @@ module ck_framer
   localparam logic [PIDX_W-1:0] EVEN_SPAN = PIDX_W'(PAIRS_PER_SYMBOL);
   localparam logic [SIDX_W-1:0] ONE_SAMPLE = SIDX_W'(1'b1);
   localparam logic [WIN_CNT_W-1:0] DATA_FIRST_COUNT = WIN_CNT_W'(2'd2);
+  localparam logic [WIN_CNT_W-1:0] SLIP_DISTANCE = WIN_CNT_W'(3'd6);
 
   // Packet records
   logic           [    NUM_PKT-1:0]                rec_active_q;
@@ -55,6 +58,9 @@ module ck_framer
   logic           [    NUM_PKT-1:0][WIN_CNT_W-1:0] rec_count_q;
   logic           [    NUM_PKT-1:0][WIN_CNT_W-1:0] rec_left_q;
   logic           [    NUM_PKT-1:0]                rec_slip_q;
+  logic           [    NUM_PKT-1:0]                rec_pend_q;
+  logic           [    NUM_PKT-1:0]                rec_pend_late_q;
+  logic           [    NUM_PKT-1:0][WIN_CNT_W-1:0] rec_pend_win_q;
   logic                                            head_q;
 
   // Issue control
@@ -69,8 +75,9 @@ module ck_framer
   logic                                            head_odd;
   logic           [     PIDX_W-1:0]                head_lead;
   logic                                            head_present;
+  logic           [  WIN_CNT_W-1:0]                slip_target;
   logic           [    NUM_PKT-1:0]                slip_hit;
-  logic           [    NUM_PKT-1:0][   SIDX_W-1:0] rec_step;
+  logic           [    NUM_PKT-1:0]                pend_due;
   logic           [    NUM_PKT-1:0][   SIDX_W-1:0] rec_issue_start;
   logic           [    NUM_PKT-1:0][   SIDX_W-1:0] rec_slip_start;
 
@@ -102,21 +109,20 @@ module ck_framer
   assign issue_last = issue && rec_left_q[head_q] == '0;
 
   // Accept decisions and slips
+  // A slip moves the sixth window after the one it was measured on, so the window it moves
+  // does not depend on when the request arrives. It waits in the record until that window is next.
   assign dec_take = dec_valid && dec_ok && !seq_abort && !rec_active_q[dec_pkt];
+  assign slip_target = slip_win + SLIP_DISTANCE;
   assign slip_take = slip_valid && !seq_abort && rec_active_q[slip_req.pkt]
-      && !(issue_last && head_q == slip_req.pkt);
+      && slip_target <= WIN_CNT_W'(ctx_slots[slip_req.pkt].num_data) + WIN_CNT_W'(1'b1);
 
-  // Step each record by one period and any slip
-  // Both sums use only early operands and the issue decision selects between
-  // them afterwards. The step ignores the discard of a slip in the last issue
-  // cycle, because the record is inactive afterwards.
+  // Step each record by one period, or move its next window by a due slip
   always_comb begin
     for (int unsigned p = 0; p < NUM_PKT; p++) begin
-      slip_hit[p] = slip_valid && !seq_abort && rec_active_q[p] && slip_req.pkt == p[0];
-      rec_step[p] = SIDX_W'(symbol_period(ctx_slots[p].cp_long)) +
-          slip_step(slip_hit[p], slip_req.late);
-      rec_issue_start[p] = rec_start_q[p] + rec_step[p];
-      rec_slip_start[p] = rec_start_q[p] + slip_step(1'b1, slip_req.late);
+      slip_hit[p] = slip_take && slip_req.pkt == p[0];
+      pend_due[p] = rec_active_q[p] && rec_pend_q[p] && rec_pend_win_q[p] == rec_count_q[p];
+      rec_issue_start[p] = rec_start_q[p] + SIDX_W'(symbol_period(ctx_slots[p].cp_long));
+      rec_slip_start[p] = rec_start_q[p] + slip_step(1'b1, rec_pend_late_q[p]);
     end
   end
 
@@ -128,26 +134,39 @@ module ck_framer
       rec_count_q  <= '0;
       rec_left_q   <= '0;
       rec_slip_q   <= '0;
+      rec_pend_q   <= '0;
+      rec_pend_late_q <= '0;
+      rec_pend_win_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PKT; p++) begin
         if (seq_abort) begin
           rec_active_q[p] <= 1'b0;
           rec_slip_q[p]   <= 1'b0;
+          rec_pend_q[p]   <= 1'b0;
         end else if (dec_take && dec_pkt == p[0]) begin
           rec_active_q[p] <= 1'b1;
           rec_start_q[p]  <= dec_start_sidx;
           rec_count_q[p]  <= '0;
           rec_left_q[p]   <= WIN_CNT_W'(ctx_slots[p].num_data) + WIN_CNT_W'(1'b1);
           rec_slip_q[p]   <= 1'b0;
-        end else if (issue && head_q == p[0]) begin
-          rec_active_q[p] <= rec_left_q[p] != '0;
-          rec_start_q[p]  <= rec_issue_start[p];
-          rec_count_q[p]  <= rec_count_q[p] + WIN_CNT_W'(1'b1);
-          rec_left_q[p]   <= rec_left_q[p] - WIN_CNT_W'(1'b1);
-          rec_slip_q[p]   <= slip_hit[p];
-        end else if (slip_hit[p]) begin
-          rec_start_q[p] <= rec_slip_start[p];
-          rec_slip_q[p]  <= 1'b1;
+          rec_pend_q[p]   <= 1'b0;
+        end else begin
+          if (issue && head_q == p[0]) begin
+            rec_active_q[p] <= rec_left_q[p] != '0;
+            rec_start_q[p]  <= rec_issue_start[p];
+            rec_count_q[p]  <= rec_count_q[p] + WIN_CNT_W'(1'b1);
+            rec_left_q[p]   <= rec_left_q[p] - WIN_CNT_W'(1'b1);
+            rec_slip_q[p]   <= 1'b0;
+          end else if (pend_due[p]) begin
+            rec_start_q[p] <= rec_slip_start[p];
+            rec_slip_q[p]  <= 1'b1;
+            rec_pend_q[p]  <= 1'b0;
+          end
+          if (slip_hit[p]) begin
+            rec_pend_q[p]      <= 1'b1;
+            rec_pend_late_q[p] <= slip_req.late;
+            rec_pend_win_q[p]  <= slip_target;
+          end
         end
       end
     end
@@ -172,7 +191,7 @@ module ck_framer
       gap_q     <= '0;
     end else begin
       present_q <= head_present;
-      changed_q <= (dec_valid && dec_ok) || slip_take;
+      changed_q <= (dec_valid && dec_ok) || slip_take || |pend_due;
       if (issue) begin
         gap_q <= half_period(ctx_slots[head_q].cp_long) - GAP_W'(1'b1);
       end else if (gap_q != '0) begin
@@ -289,9 +308,11 @@ module ck_framer
     if (!rst_n) begin
       slip_ack     <= 1'b0;
       slip_ack_req <= '0;
+      slip_ack_win <= '0;
     end else begin
       slip_ack     <= slip_take;
       slip_ack_req <= slip_req;
+      slip_ack_win <= slip_target;
     end
   end
 
@@ -328,6 +349,15 @@ module ck_framer
   endfunction
 
   // Assertions
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slip_take |-> !rec_pend_q[slip_req.pkt] && (slip_target > rec_count_q[slip_req.pkt]
+        || slip_target == rec_count_q[slip_req.pkt] && !(issue && head_q == slip_req.pkt)))
+  else $error("ck_framer: slip for a window already issued or while another slip waits");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> !(rec_pend_q[head_q] && rec_pend_win_q[head_q] == rec_count_q[head_q]))
+  else $error("ck_framer: window issued before its slip was applied");
+
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !reading_q)
   else $error("ck_framer: window issued while another is read");
 

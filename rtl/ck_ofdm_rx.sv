@@ -104,6 +104,10 @@ module ck_ofdm_rx
   ck_slip_req_t slip_req;
   logic slip_ack;
   ck_slip_req_t slip_ack_req;
+  logic [SYM_CNT_W:0] slip_win;
+  logic [SYM_CNT_W:0] slip_ack_win;
+  logic [SYM_CNT_W:0] corr_win[2];
+  logic [SYM_CNT_W:0] track_win_q;
   logic [PIDX_W-1:0] buf_wr_next_pidx;
   logic buf_rd_en;
   logic [PIDX_W-1:0] buf_rd_pidx;
@@ -286,6 +290,21 @@ module ck_ofdm_rx
     .fall_sidx  (fall_sidx)
   );
 
+  // Number the windows that corrections and slips were measured on
+  // The channel estimator measures on LS2. The pilot tracker's slip comes with trk_valid
+  // and its correction four cycles later, so the symbol's window is kept until then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_win_q <= '0;
+    end else if (trk_valid) begin
+      track_win_q <= slip_win;
+    end
+  end
+
+  assign slip_win = (SYM_CNT_W + 1)'(trk_tag.index) + (SYM_CNT_W + 1)'(2'd2);
+  assign corr_win[0] = (SYM_CNT_W + 1)'(1'b1);
+  assign corr_win[1] = track_win_q;
+
   ck_derotate #(
     .CFG(CFG)
   ) u_derotate (
@@ -302,6 +321,11 @@ module ck_ofdm_rx
     .ctx_slots      (ctx_slots),
     .corr_valid     (corr_valid),
     .corr           (corr),
+    .corr_win       (corr_win),
+    .slip_valid     (slip_ack),
+    .slip_pkt       (slip_ack_req.pkt),
+    .slip_late      (slip_ack_req.late),
+    .slip_win       (slip_ack_win),
     .rot_valid      (rot_valid),
     .rot_pidx       (rot_pidx),
     .rot_data       (rot_data),
@@ -363,8 +387,10 @@ module ck_ofdm_rx
     .dec_start_sidx  (dec_start_sidx),
     .slip_valid      (slip_valid),
     .slip_req        (slip_req),
+    .slip_win        (slip_win),
     .slip_ack        (slip_ack),
     .slip_ack_req    (slip_ack_req),
+    .slip_ack_win    (slip_ack_win),
     .buf_wr_next_pidx(buf_wr_next_pidx),
     .buf_rd_en       (buf_rd_en),
     .buf_rd_pidx     (buf_rd_pidx),

@@ -6,7 +6,7 @@ module ck_derotate_tb;
   localparam ck_cfg_t CFG = CK_CFG_BUILD;
   localparam int unsigned NUM_ANT = CFG.num_ant;
   localparam int unsigned PAIR_W = $bits(ck_sample_pair_t);
-  localparam int unsigned DATA_AT = 158;
+  localparam int unsigned DATA_AT = 194;
   localparam int unsigned IN_W = DATA_AT + NUM_ANT * PAIR_W;
   localparam int unsigned OUT_W = 4 + PIDX_W + NUM_ANT * PAIR_W + 2 * VER_W;
 
@@ -28,6 +28,11 @@ module ck_derotate_tb;
   ck_ctx_slots_t ctx_slots;
   logic [1:0] corr_valid;
   ck_nco_corr_t corr[2];
+  logic [SYM_CNT_W:0] corr_win[2];
+  logic slip_valid;
+  logic slip_pkt;
+  logic slip_late;
+  logic [SYM_CNT_W:0] slip_win;
   logic rot_valid;
   logic [PIDX_W-1:0] rot_pidx;
   ck_derot_pair_t rot_data[NUM_ANT];
@@ -53,6 +58,12 @@ module ck_derotate_tb;
   assign corr[0].delta = stimulus[71+:NCO_W];
   assign corr[1].pkt = stimulus[103];
   assign corr[1].delta = stimulus[104+:NCO_W];
+  assign corr_win[0] = stimulus[158+:SYM_CNT_W+1];
+  assign corr_win[1] = stimulus[169+:SYM_CNT_W+1];
+  assign slip_valid = stimulus[180];
+  assign slip_pkt = stimulus[181];
+  assign slip_late = stimulus[182];
+  assign slip_win = stimulus[183+:SYM_CNT_W+1];
 
   always_comb begin
     ctx_slots = '0;
@@ -85,6 +96,11 @@ module ck_derotate_tb;
       .ctx_slots      (ctx_slots),
       .corr_valid     (corr_valid),
       .corr           (corr),
+      .corr_win       (corr_win),
+      .slip_valid     (slip_valid),
+      .slip_pkt       (slip_pkt),
+      .slip_late      (slip_late),
+      .slip_win       (slip_win),
       .rot_valid      (rot_valid),
       .rot_pidx       (rot_pidx),
       .rot_data       (rot_data),

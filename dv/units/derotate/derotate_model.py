@@ -1,15 +1,31 @@
-"""Cycle model of the derotator's documented arithmetic and control."""
+"""Derotator control: acquisition origin, window grid, slips and correction landing.
+
+The phase arithmetic and the rotation come from the reference model's
+derotator stage. This file keeps only the control that decides where each
+acquisition starts and where each correction lands, which the reference
+model has no callable stage for.
+"""
 
 from dataclasses import dataclass, field
 
 import numpy as np
 
+from ck_model import derotate
+from ck_model.rx import LANDING_WINDOWS, ORIGIN_PAIRS, landing_window
+
 NCO_MOD = 1 << 32
 SIDX_MOD = 1 << 16
+PIDX_MOD = 1 << 15
 VER_MOD = 1 << 4
 LATENCY = 13
 SETTLE = 5
+ACQ_LATENCY = 44
+LAND_DISTANCE = LANDING_WINDOWS
 IDLE, CATCH, TRACK = range(3)
+
+
+class ContractError(AssertionError):
+    """The stimulus breaks a rule that the derotator's assertions check."""
 
 
 @dataclass
@@ -26,64 +42,40 @@ class Cycle:
     corr_valid: tuple = (False, False)
     corr_pkt: tuple = (0, 0)
     corr_delta: tuple = (0, 0)
+    corr_win: tuple = (0, 0)
+    slip_valid: bool = False
+    slip_pkt: int = 0
+    slip_late: bool = False
+    slip_win: int = 0
+
+
+@dataclass
+class Segment:
+    """One acquisition: its origin pair, increment and landed changes (sample, delta)."""
+    origin: int
+    incr: int
+    changes: list = field(default_factory=list)
 
 
 @dataclass
 class Pair:
     cycle: int
     pidx: int
-    phase: tuple
-    inc: tuple
-    ver: tuple
     data: np.ndarray
+    segment: int
+    phase: tuple = None
+    inc: tuple = None
+    ver: tuple = None
     first: bool = False
 
 
 @dataclass
 class Result:
     pairs: list = field(default_factory=list)
+    segments: list = field(default_factory=list)
     applied: list = field(default_factory=list)   # (sample index, new increment, version)
-    accepted: list = field(default_factory=list)  # (cycle, port)
-
-
-def sine_table():
-    k = np.arange(129)
-    return np.floor((1 << 14) * np.sin(np.pi * k / 256) + 0.5).astype(np.int64)
-
-
-TABLE = sine_table()
-
-
-def sincos(phase16):
-    """Cosine and sine of a 16-bit phase by the shared quarter-wave table."""
-    quadrant = phase16 >> 14
-    index = (phase16 >> 7) & 127
-    frac = phase16 & 127
-    sin_base = TABLE[index]
-    sin_diff = TABLE[index + 1] - TABLE[index]
-    cos_base = TABLE[128 - index]
-    cos_diff = TABLE[127 - index] - TABLE[128 - index]
-    sin_value = sin_base + ((sin_diff * frac + 64) >> 7)
-    cos_value = cos_base + ((cos_diff * frac + 64) >> 7)
-    if quadrant == 0:
-        return cos_value, sin_value
-    if quadrant == 1:
-        return -sin_value, cos_value
-    if quadrant == 2:
-        return -cos_value, -sin_value
-    return sin_value, -cos_value
-
-
-def rotate(sample, phase):
-    """Rotate one complex integer sample by a 32-bit phase, rounded and saturated."""
-    cos_value, sin_value = sincos(phase >> 16)
-    re = int(sample.real)
-    im = int(sample.imag)
-    p_re = re * cos_value - im * sin_value
-    p_im = re * sin_value + im * cos_value
-    out_re = min(2047, max(-2048, (p_re + (1 << 13)) >> 14))
-    out_im = min(2047, max(-2048, (p_im + (1 << 13)) >> 14))
-    return complex(out_re, out_im)
+    accepted: list = field(default_factory=list)  # (cycle, port, landing window)
+    slips: list = field(default_factory=list)     # (cycle, window, late)
 
 
 def signed16(value):
@@ -95,11 +87,6 @@ def run(cycles, contexts):
     """Run the control over every cycle; contexts[pkt] = (cp_long, num_data)."""
     result = Result()
     count = len(cycles)
-    inc = 0
-    ver = 0
-    phase = 0
-    restart = False
-    pending = []          # (cycle presented, delta)
     grid = IDLE
     bound = 0
     bound_k = 0
@@ -107,21 +94,40 @@ def run(cycles, contexts):
     period = 576
     grid_pkt = 0
     next_pos = 0
+    next_pidx = None
+    pending = []          # (cycle presented, delta, landing window)
+    slip_wait = None      # (window, late)
+    armed = None          # (origin pair, increment)
+    segment = None
+    incr_now = 0
 
     def acq_at(c):
         return 0 <= c < count and cycles[c].acq_valid
 
-    for y in range(1, count + 1):
-        p = y - 1
+    for p in range(count):
         cur = cycles[p]
 
         # Accept the corrections presented in cycle p
         for port in range(2):
             if not cur.corr_valid[port]:
                 continue
-            if grid != IDLE and cur.corr_pkt[port] == grid_pkt and not acq_at(p) and not acq_at(p + 1):
-                pending.append((p, cur.corr_delta[port]))
-                result.accepted.append((p, port))
+            land = landing_window(cur.corr_win[port])
+            if (grid != IDLE and cur.corr_pkt[port] == grid_pkt and not acq_at(p) and not acq_at(p + 1)
+                    and land < last_k):
+                if pending and pending[0][2] != land:
+                    raise ContractError(f"cycle {p}: corrections for windows {pending[0][2]} and {land} pending")
+                if grid == TRACK and land < bound_k:
+                    raise ContractError(f"cycle {p}: correction for window {land}, grid at {bound_k}")
+                pending.append((p, cur.corr_delta[port], land))
+                result.accepted.append((p, port, land))
+
+        # Take the slip presented in cycle p
+        slip_take = (cur.slip_valid and grid != IDLE and cur.slip_pkt == grid_pkt and not acq_at(p)
+                     and not cur.plan_valid and not acq_at(p + 1))
+        if slip_take:
+            if slip_wait is not None or cur.slip_win < bound_k:
+                raise ContractError(f"cycle {p}: slip for window {cur.slip_win}, grid at {bound_k}")
+            result.slips.append((p, cur.slip_win, cur.slip_late))
 
         # Find the boundary of this cycle
         position = ((cur.pidx + 1) * 2) % SIDX_MOD if cur.smp_valid else next_pos
@@ -130,75 +136,112 @@ def run(cycles, contexts):
         hit = False
         if grid == TRACK:
             step_bound = in_pair
-            if in_pair:
-                ready = [c for c, _ in pending if c <= p - SETTLE]
-                blocked = [c for c, _ in pending if p - SETTLE < c <= p - 1]
-                hit = bool(ready) and not blocked
+            if in_pair and pending and pending[0][2] == bound_k:
+                if any(c > p - SETTLE for c, _, _ in pending):
+                    raise ContractError(f"cycle {p}: window {bound_k} starts before its correction settled")
+                hit = True
         elif grid == CATCH:
             step_bound = signed16(bound - position) < 0
+        if slip_take and cur.slip_win == bound_k and step_bound:
+            raise ContractError(f"cycle {p}: slip for window {bound_k} in the cycle that passes it")
 
-        # Form the increments and versions of the pair
-        new_inc = inc
-        if hit:
-            applied = [d for c, d in pending if c <= p - SETTLE]
-            new_inc = (inc - sum(applied)) % NCO_MOD
+        # Start an acquisition at its origin pair
         if cur.smp_valid:
-            odd = bound & 1
-            if not hit:
-                incs, vers = (inc, inc), (ver, ver)
-            elif odd:
-                incs, vers = (inc, new_inc), (ver, (ver + 1) % VER_MOD)
+            if armed is not None and cur.pidx == armed[0]:
+                segment = Segment(origin=armed[0], incr=armed[1])
+                result.segments.append(segment)
+                incr_now = armed[1]
+                armed = None
+                first = True
             else:
-                incs, vers = (new_inc, new_inc), ((ver + 1) % VER_MOD,) * 2
-            first = restart
-            base = 0 if restart else phase
-            restart = False
-            phase0 = (base + incs[0]) % NCO_MOD
-            phase1 = (phase0 + incs[1]) % NCO_MOD
-            phase = phase1
-            result.pairs.append(Pair(p, cur.pidx, (phase0, phase1), incs, vers, cur.data, first))
+                first = False
+            if segment is None:
+                segment = Segment(origin=cur.pidx, incr=0)
+                result.segments.append(segment)
+            pair = Pair(cycle=p, pidx=cur.pidx, data=cur.data, segment=len(result.segments) - 1,
+                        first=first)
+            result.pairs.append(pair)
             if hit:
-                result.applied.append((bound, new_inc, (ver + 1) % VER_MOD))
+                delta = sum(d for _, d, _ in pending)
+                segment.changes.append((bound % SIDX_MOD, delta))
+                incr_now = (incr_now - delta) % NCO_MOD
+                result.applied.append((bound % SIDX_MOD, incr_now, len(segment.changes) % VER_MOD))
+                pending = []
             next_pos = position
+            next_pidx = (cur.pidx + 1) % PIDX_MOD
 
-        # Update the state at the end of the cycle
-        if hit and not cur.acq_valid:
-            inc = new_inc
-            ver = (ver + 1) % VER_MOD
-            pending = [(c, d) for c, d in pending if c >= p]
+        # Update the grid at the end of the cycle
+        slip_now = slip_take and cur.slip_win == bound_k and not step_bound
+        slip_due = None
+        if slip_take and cur.slip_win == bound_k + 1:
+            slip_due = cur.slip_late
+        elif slip_wait is not None and slip_wait[0] == bound_k + 1:
+            slip_due = slip_wait[1]
         if cur.acq_valid:
-            inc = cur.acq_incr % NCO_MOD
-            ver = 0
-            pending = []
-            restart = True
             grid = IDLE
+            pending = []
+            slip_wait = None
+
+            # Place the origin 45 pairs after the pair presented ACQ_LATENCY cycles earlier
+            gaps = sum(1 for c in range(max(0, p - ACQ_LATENCY + 1), p + 1) if not cycles[c].smp_valid)
+            origin = ((next_pidx or 0) + gaps) % PIDX_MOD
+            if p >= ACQ_LATENCY and cycles[p - ACQ_LATENCY].smp_valid:
+                assert origin == (cycles[p - ACQ_LATENCY].pidx + ORIGIN_PAIRS) % PIDX_MOD
+            armed = (origin, cur.acq_incr % NCO_MOD)
         elif cur.plan_valid:
-            plan = cur
             grid = CATCH
-            bound = plan.plan_start % SIDX_MOD
+            bound = cur.plan_start % SIDX_MOD
             bound_k = 0
-            cp_long, num_data = contexts[plan.plan_pkt]
+            cp_long, num_data = contexts[cur.plan_pkt]
             last_k = num_data + 2
             period = 640 if cp_long else 576
-            grid_pkt = plan.plan_pkt
-        elif step_bound:
-            bound = (bound + period) % SIDX_MOD
-            if bound_k == last_k:
-                grid = IDLE
-                pending = []
-            bound_k += 1
-        elif grid == CATCH:
-            grid = TRACK
+            grid_pkt = cur.plan_pkt
+            slip_wait = None
+        else:
+            if step_bound and slip_due is not None:
+                slip_wait = None
+            if slip_take and not slip_now and not (step_bound and cur.slip_win == bound_k + 1):
+                slip_wait = (cur.slip_win, cur.slip_late)
+            if step_bound:
+                step = period + (0 if slip_due is None else 1 if slip_due else -1)
+                bound = (bound + step) % SIDX_MOD
+                if bound_k == last_k:
+                    grid = IDLE
+                    pending = []
+                bound_k += 1
+            else:
+                if slip_now:
+                    bound = (bound + (1 if cur.slip_late else -1)) % SIDX_MOD
+                if grid == CATCH:
+                    grid = TRACK
+    _fill_phases(result)
     return result
 
 
+def _fill_phases(result):
+    """Phase, increment and version of every pair from the reference model's phase track."""
+    by_segment = {}
+    for pair in result.pairs:
+        by_segment.setdefault(pair.segment, []).append(pair)
+    for index, pairs in by_segment.items():
+        segment = result.segments[index]
+        first = 2 * segment.origin
+        count = 2 * len(pairs)
+        changes = [(first + (sidx - first) % SIDX_MOD, delta) for sidx, delta in segment.changes]
+        track = derotate.phase_track(first, count, segment.incr, changes)
+        for n, pair in enumerate(pairs):
+            assert pair.pidx == (segment.origin + n) % PIDX_MOD, "pairs of a segment are not contiguous"
+            pair.phase = tuple(int(v) for v in track.phase[2 * n:2 * n + 2])
+            pair.inc = tuple(int(v) for v in track.increment[2 * n:2 * n + 2])
+            pair.ver = tuple(int(v) for v in track.version[2 * n:2 * n + 2])
+
+
 def expected_output(result):
-    """Derotated samples of every pair, antenna rows."""
+    """Derotated samples of every pair, antenna rows, by the reference model's rotation."""
     rows = []
     for pair in result.pairs:
         out = np.zeros(pair.data.shape, complex)
         for a in range(pair.data.shape[0]):
-            for j in range(2):
-                out[a, j] = rotate(pair.data[a, j], pair.phase[j])
+            out[a] = derotate.rotate(pair.data[a], np.array(pair.phase, np.int64))
         rows.append(out)
     return rows

@@ -1,4 +1,4 @@
-"""Derotator tests against the cycle model and a floating-point rotation."""
+"""Derotator tests against the reference model's derotator stage, its control rules and a floating-point rotation."""
 
 import os
 from pathlib import Path
@@ -11,7 +11,7 @@ import derotate_model as model
 
 NUM_ANT = int(os.environ.get("CK_NUM_ANT", "1"))
 PAIR_W = 48
-DATA_AT = 158
+DATA_AT = 194
 PIDX_W = 15
 VER_W = 4
 RESET_CYCLES = 4
@@ -70,6 +70,12 @@ def pack(cycle, rst_n):
     word |= (cycle.corr_delta[0] % NCO_MOD) << 71
     word |= int(cycle.corr_pkt[1]) << 103
     word |= (cycle.corr_delta[1] % NCO_MOD) << 104
+    word |= (cycle.corr_win[0] & 0x7FF) << 158
+    word |= (cycle.corr_win[1] & 0x7FF) << 169
+    word |= int(cycle.slip_valid) << 180
+    word |= int(cycle.slip_pkt) << 181
+    word |= int(cycle.slip_late) << 182
+    word |= (cycle.slip_win & 0x7FF) << 183
     return word
 
 
@@ -180,21 +186,54 @@ def check_float(dut, name, result, rtl_pairs, grid=()):
     assert worst < 1.5, f"{name}: rotation error {worst:.2f} LSB"
 
 
-def boundaries_of(start, period, num_data):
-    return [(start + k * period) % (1 << 16) for k in range(num_data + 3)]
+def boundaries_of(start, period, num_data, slips=()):
+    """Window starts of a grid, moved by its slips (window, late)."""
+    grid = []
+    for k in range(num_data + 3):
+        moved = sum((1 if late else -1) for window, late in slips if window <= k)
+        grid.append((start + k * period + moved) % (1 << 16))
+    return grid
+
+
+def window_ahead(stream, grid, margin=64):
+    """First window of a grid that starts at least margin samples ahead of the input."""
+    for k, sidx in enumerate(grid):
+        if ((sidx - stream.next_sidx) % (1 << 16)) < (1 << 15) and (sidx - stream.next_sidx) % (1 << 16) >= margin:
+            return k
+    raise AssertionError("no window ahead of the input")
+
+
+def correct(cycle, port, pkt, delta, window):
+    """Present a correction on one port, measured on window - 6 so that it lands at window."""
+    valid = list(cycle.corr_valid)
+    pkts = list(cycle.corr_pkt)
+    deltas = list(cycle.corr_delta)
+    wins = list(cycle.corr_win)
+    valid[port] = True
+    pkts[port] = pkt
+    deltas[port] = delta
+    wins[port] = window - model.LAND_DISTANCE
+    cycle.corr_valid, cycle.corr_pkt, cycle.corr_delta, cycle.corr_win = (
+        tuple(valid), tuple(pkts), tuple(deltas), tuple(wins))
+
+
+def lead_in(stream):
+    """Enough valid pairs for the acquisition's pair to lie in the stream."""
+    stream.idle(model.ACQ_LATENCY + 4, valid_rate=1.0)
 
 
 @cocotb.test()
 async def corrections_at_odd_and_even_boundaries(dut):
-    """Corrections land on odd and even window starts with the phase continuous."""
-    stream = Stream(11, contexts=[(0, 3), (1, 2)])
-    stream.idle(30, valid_rate=0.9)
+    """Corrections land at the sixth window after their own, on odd and even starts, with the phase continuous."""
+    stream = Stream(11, contexts=[(0, 12), (1, 10)])
+    lead_in(stream)
     stream.idle(1, valid_rate=0.9)
     stream.last().acq_valid = True
     stream.last().acq_incr = -29_000_000
     stream.idle(60, valid_rate=0.9)
     odd_start = (stream.next_sidx - 101) | 1
     stream.idle(400, valid_rate=0.95)
+    odd_grid = boundaries_of(odd_start, 576, 12)
 
     # Plan an odd grid in the past and correct it from both ports
     stream.idle(1, valid_rate=0.95)
@@ -202,14 +241,15 @@ async def corrections_at_odd_and_even_boundaries(dut):
     stream.last().plan_start = odd_start
     stream.last().plan_pkt = 0
     stream.idle(50, valid_rate=0.95)
-    stream.last().corr_valid = (True, False)
-    stream.last().corr_pkt = (0, 0)
-    stream.last().corr_delta = (123_457, 0)
-    stream.idle(400, valid_rate=0.95)
-    stream.last().corr_valid = (True, True)
-    stream.last().corr_pkt = (0, 0)
-    stream.last().corr_delta = (-40_001, 7_777)
-    stream.idle(700, valid_rate=0.95)
+    first_land = max(7, window_ahead(stream, odd_grid))
+    correct(stream.last(), 0, 0, 123_457, first_land)
+    while stream.next_sidx < odd_grid[first_land] + 200:
+        stream.idle(1, valid_rate=0.95)
+    second_land = window_ahead(stream, odd_grid)
+    correct(stream.last(), 0, 0, -40_001, second_land)
+    correct(stream.last(), 1, 0, 7_777, second_land)
+    while stream.next_sidx < odd_grid[-1] + 200:
+        stream.idle(1, valid_rate=0.95)
 
     # Start a second packet on an even grid
     stream.idle(1, valid_rate=0.95)
@@ -217,46 +257,46 @@ async def corrections_at_odd_and_even_boundaries(dut):
     stream.last().acq_incr = 31_000_001
     stream.idle(300, valid_rate=1.0)
     even_start = (stream.next_sidx - 200) & ~1
+    even_grid = boundaries_of(even_start, 640, 10)
     stream.idle(1, valid_rate=1.0)
     stream.last().plan_valid = True
     stream.last().plan_start = even_start
     stream.last().plan_pkt = 1
     stream.idle(30, valid_rate=1.0)
-    stream.last().corr_valid = (False, True)
-    stream.last().corr_pkt = (0, 1)
-    stream.last().corr_delta = (0, -555_555)
-    stream.idle(500, valid_rate=0.8)
-    stream.last().corr_valid = (True, False)
-    stream.last().corr_pkt = (1, 0)
-    stream.last().corr_delta = (99_999, 0)
-    stream.idle(900, valid_rate=0.8)
+    third_land = max(6, window_ahead(stream, even_grid))
+    correct(stream.last(), 1, 1, -555_555, third_land)
+    while stream.next_sidx < even_grid[third_land] + 100:
+        stream.idle(1, valid_rate=0.8)
+    fourth_land = window_ahead(stream, even_grid)
+    correct(stream.last(), 0, 1, 99_999, fourth_land)
+    while stream.next_sidx < even_grid[-1] + 100:
+        stream.idle(1, valid_rate=0.8)
     stream.idle(40)
 
     rtl_pairs = await run_stream(dut, "odd and even", stream)
     result = check_against_model(dut, "odd and even", stream, rtl_pairs)
-    odd_grid = boundaries_of(odd_start, 576, 3)
-    even_grid = boundaries_of(even_start, 640, 2)
     check_float(dut, "odd and even", result, rtl_pairs, set(odd_grid) | set(even_grid))
     applied = [sidx for sidx, _, _ in result.applied]
     dut._log.info("odd and even: applied at %s", applied)
-    assert any(s in odd_grid and s % 2 == 1 for s in applied), "no correction applied at an odd boundary"
-    assert any(s in even_grid and s % 2 == 0 for s in applied), "no correction applied at an even boundary"
-    assert len(applied) == 4, f"expected four applied boundaries, got {len(applied)}"
+    want = [odd_grid[first_land], odd_grid[second_land], even_grid[third_land], even_grid[fourth_land]]
+    assert applied == want, f"odd and even: applied at {applied}, expected {want}"
+    assert any(s % 2 == 1 for s in applied[:2]), "no correction applied at an odd boundary"
+    assert any(s % 2 == 0 for s in applied[2:]), "no correction applied at an even boundary"
 
 
 @cocotb.test()
 async def stale_corrections_are_discarded(dut):
-    """Corrections for another packet, before the plan, at acquisition or after the packet do nothing."""
-    stream = Stream(12, contexts=[(0, 1), (0, 5)])
-    stream.idle(20, valid_rate=1.0)
+    """Corrections for another packet, before the plan, at acquisition, past the last window or after the packet do nothing."""
+    stream = Stream(12, contexts=[(0, 1), (0, 9)])
+    lead_in(stream)
+    stream.idle(1, valid_rate=1.0)
     stream.last().acq_valid = True
     stream.last().acq_incr = 5_000_000
     stream.idle(20, valid_rate=1.0)
 
     # Correct before any plan
-    stream.last().corr_valid = (True, True)
-    stream.last().corr_pkt = (0, 1)
-    stream.last().corr_delta = (1_000_000, 1_000_000)
+    correct(stream.last(), 0, 0, 1_000_000, 8)
+    correct(stream.last(), 1, 1, 1_000_000, 8)
     stream.idle(100, valid_rate=1.0)
     start = stream.next_sidx - 150
     stream.idle(1, valid_rate=1.0)
@@ -265,25 +305,22 @@ async def stale_corrections_are_discarded(dut):
     stream.last().plan_pkt = 0
     stream.idle(20, valid_rate=1.0)
 
-    # Correct with the wrong packet bit
-    stream.last().corr_valid = (False, True)
-    stream.last().corr_pkt = (0, 1)
-    stream.last().corr_delta = (0, 2_000_000)
+    # Correct with the wrong packet bit, and for a window past the packet's last
+    correct(stream.last(), 1, 1, 2_000_000, 6)
+    stream.idle(1, valid_rate=1.0)
+    correct(stream.last(), 0, 0, 2_500_000, 8)
     stream.idle(1400, valid_rate=1.0)
 
     # Correct after the last window of the packet has passed
-    stream.last().corr_valid = (True, False)
-    stream.last().corr_pkt = (0, 0)
-    stream.last().corr_delta = (3_000_000, 0)
+    correct(stream.last(), 0, 0, 3_000_000, 6)
     stream.idle(200, valid_rate=1.0)
 
     # Correct in the cycle of a new acquisition
     stream.idle(1, valid_rate=1.0)
     stream.last().acq_valid = True
     stream.last().acq_incr = -1_234_567
-    stream.last().corr_valid = (True, True)
-    stream.last().corr_pkt = (0, 0)
-    stream.last().corr_delta = (4_000_000, 4_000_000)
+    correct(stream.last(), 0, 0, 4_000_000, 6)
+    correct(stream.last(), 1, 0, 4_000_000, 6)
     stream.idle(300, valid_rate=1.0)
 
     # Correct one cycle before a new acquisition, with the grid running
@@ -292,9 +329,8 @@ async def stale_corrections_are_discarded(dut):
     stream.last().plan_start = stream.next_sidx - 40
     stream.last().plan_pkt = 1
     stream.idle(30, valid_rate=1.0)
-    stream.last().corr_valid = (True, True)
-    stream.last().corr_pkt = (1, 1)
-    stream.last().corr_delta = (5_000_000, 70_000)
+    correct(stream.last(), 0, 1, 5_000_000, 8)
+    correct(stream.last(), 1, 1, 70_000, 8)
     stream.idle(1, valid_rate=1.0)
     stream.last().acq_valid = True
     stream.last().acq_incr = 2_222_222
@@ -303,19 +339,20 @@ async def stale_corrections_are_discarded(dut):
     stream.last().plan_valid = True
     stream.last().plan_start = last_start
     stream.last().plan_pkt = 1
+    last_grid = boundaries_of(last_start, 576, 9)
 
     # Correct once validly so that any leftover of the discarded ones would show
     stream.idle(30, valid_rate=1.0)
-    stream.last().corr_valid = (False, True)
-    stream.last().corr_pkt = (0, 1)
-    stream.last().corr_delta = (0, 12_345)
-    stream.idle(1400, valid_rate=1.0)
+    correct(stream.last(), 1, 1, 12_345, 6)
+    while stream.next_sidx < last_grid[-1] + 100:
+        stream.idle(1, valid_rate=1.0)
     stream.idle(40)
 
     rtl_pairs = await run_stream(dut, "stale", stream)
     result = check_against_model(dut, "stale", stream, rtl_pairs)
-    check_float(dut, "stale", result, rtl_pairs, set(boundaries_of(last_start, 576, 5)))
+    check_float(dut, "stale", result, rtl_pairs, set(last_grid))
     assert len(result.applied) == 1, f"stale: applied at {result.applied}, expected only the last one"
+    assert result.applied[0][0] == last_grid[6], "stale: the valid correction landed off its window"
     assert result.applied[0][1] == (2_222_222 - 12_345) % NCO_MOD, "stale: wrong increment applied"
     assert all(max(ver) <= 1 for _, _, _, ver in rtl_pairs), "version moved without a valid correction"
 
@@ -324,7 +361,8 @@ async def stale_corrections_are_discarded(dut):
 async def drain_with_input_stopped(dut):
     """Every pair leaves a fixed latency after it entered, with no input behind it."""
     stream = Stream(13, contexts=[(0, 2), (0, 2)])
-    stream.idle(10, valid_rate=1.0)
+    lead_in(stream)
+    stream.idle(1, valid_rate=1.0)
     stream.last().acq_valid = True
     stream.last().acq_incr = 123_456_789
     stream.idle(77, valid_rate=0.7, full_scale=True)
@@ -349,10 +387,11 @@ def cycle_of_sample(stream, sidx):
 
 
 @cocotb.test()
-async def corrections_near_a_boundary(dut):
-    """A correction one to four cycles before a boundary waits for the next one, five cycles is enough."""
-    stream = Stream(14, contexts=[(0, 6), (0, 6)])
-    stream.idle(8, valid_rate=1.0)
+async def corrections_at_the_settling_limit(dut):
+    """A correction presented five cycles before its window start lands there."""
+    stream = Stream(14, contexts=[(0, 14), (0, 14)])
+    lead_in(stream)
+    stream.idle(1, valid_rate=1.0)
     stream.last().acq_valid = True
     stream.last().acq_incr = 2_000_000
     stream.idle(300, valid_rate=1.0)
@@ -361,38 +400,171 @@ async def corrections_near_a_boundary(dut):
     stream.last().plan_valid = True
     stream.last().plan_start = start
     stream.last().plan_pkt = 0
-    stream.idle(2600, valid_rate=0.9)
+    grid = boundaries_of(start, 576, 14)
+    while stream.next_sidx < grid[-1] + 100:
+        stream.idle(1, valid_rate=0.9)
     stream.idle(40)
-    grid = boundaries_of(start, 576, 6)
 
-    # Place corrections at fixed distances before chosen boundaries
-    for k, lead in ((1, 1), (3, 5), (4, 4), (6, 2)):
-        at = cycle_of_sample(stream, grid[k]) - lead
-        stream.cycles[at].corr_valid = (True, False)
-        stream.cycles[at].corr_pkt = (0, 0)
-        stream.cycles[at].corr_delta = (10_000 * k, 0)
+    # Place corrections exactly the settling cycles before their windows
+    for k in (6, 9, 11, 15):
+        at = cycle_of_sample(stream, grid[k]) - model.SETTLE
+        correct(stream.cycles[at], 0, 0, 10_000 * k, k)
 
-    rtl_pairs = await run_stream(dut, "near boundary", stream)
-    result = check_against_model(dut, "near boundary", stream, rtl_pairs)
-    check_float(dut, "near boundary", result, rtl_pairs, set(grid))
+    rtl_pairs = await run_stream(dut, "settling limit", stream)
+    result = check_against_model(dut, "settling limit", stream, rtl_pairs)
+    check_float(dut, "settling limit", result, rtl_pairs, set(grid))
     applied = [sidx for sidx, _, _ in result.applied]
-    dut._log.info("near boundary: applied at %s", applied)
-    assert applied == [grid[2], grid[3], grid[5], grid[7]], f"near boundary: applied at {applied}"
+    dut._log.info("settling limit: applied at %s", applied)
+    assert applied == [grid[6], grid[9], grid[11], grid[15]], f"settling limit: applied at {applied}"
+
+
+@cocotb.test()
+async def slips_move_the_grid(dut):
+    """Slips in both directions move the window starts, and corrections land on the moved starts."""
+    stream = Stream(16, contexts=[(1, 14), (0, 3)])
+    lead_in(stream)
+    stream.idle(1, valid_rate=1.0)
+    stream.last().acq_valid = True
+    stream.last().acq_incr = -7_000_000
+    stream.idle(200, valid_rate=0.9)
+    start = stream.next_sidx - 300
+    stream.idle(1, valid_rate=0.9)
+    stream.last().plan_valid = True
+    stream.last().plan_start = start
+    stream.last().plan_pkt = 0
+    stream.idle(20, valid_rate=0.9)
+    slips = []
+
+    def slip(window, late):
+        stream.last().slip_valid = True
+        stream.last().slip_pkt = 0
+        stream.last().slip_late = late
+        stream.last().slip_win = window
+        slips.append((window, late))
+
+    # Slip a window far ahead, then the very next one, then correct past both
+    slip(6, False)
+    grid = boundaries_of(start, 640, 14, slips)
+    stream.idle(5, valid_rate=0.9)
+    correct(stream.last(), 0, 0, 80_000, 7)
+    while stream.next_sidx < grid[7] + 50:
+        stream.idle(1, valid_rate=0.9)
+    slip(8, True)
+    grid = boundaries_of(start, 640, 14, slips)
+    while stream.next_sidx < grid[8] - 80:
+        stream.idle(1, valid_rate=0.9)
+    slip(9, True)
+    grid = boundaries_of(start, 640, 14, slips)
+    stream.idle(2, valid_rate=0.9)
+    correct(stream.last(), 1, 0, -60_000, 10)
+    while stream.next_sidx < grid[10] + 50:
+        stream.idle(1, valid_rate=0.9)
+    slip(11, False)
+    stream.idle(3, valid_rate=0.9)
+    slip_late_window = window_ahead(stream, boundaries_of(start, 640, 14, slips)) + 1
+    grid = boundaries_of(start, 640, 14, slips)
+    correct(stream.last(), 0, 0, 33_333, max(12, slip_late_window))
+    landing = max(12, slip_late_window)
+    while stream.next_sidx < grid[-1] + 100:
+        stream.idle(1, valid_rate=0.9)
+
+    # Slips of another packet or before any plan do nothing
+    stream.idle(1, valid_rate=0.9)
+    stream.last().slip_valid = True
+    stream.last().slip_pkt = 1
+    stream.last().slip_win = 5
+    stream.idle(40)
+
+    rtl_pairs = await run_stream(dut, "slips", stream)
+    result = check_against_model(dut, "slips", stream, rtl_pairs)
+    check_float(dut, "slips", result, rtl_pairs, set(grid))
+    applied = [sidx for sidx, _, _ in result.applied]
+    want = [grid[7], grid[10], grid[landing]]
+    dut._log.info("slips: grid %s, applied at %s", grid, applied)
+    assert applied == want, f"slips: applied at {applied}, expected {want}"
+    assert len(result.slips) == 4, f"slips: {len(result.slips)} taken, expected 4"
+
+
+def gap_stream(seed, gap_rate, count=5200):
+    """One packet's pairs and events, spread over cycles by a gap pattern.
+
+    Every event sits at a fixed cycle distance from a chosen pair, as the
+    units around the derotator place them, so only the cycles between pairs
+    change with the gaps.
+    """
+    rng = np.random.default_rng(seed)
+    parts = rng.integers(-2048, 2048, size=(count, NUM_ANT, 2, 2))
+    data = parts[..., 0] + 1j * parts[..., 1]
+    gaps = np.random.default_rng(seed + int(100 * gap_rate)).random(4 * count) < gap_rate
+    events = {
+        300: dict(acq_valid=True, acq_incr=-12_345_678),
+        1900: dict(plan_valid=True, plan_start=2 * 1300 + 1, plan_pkt=0),
+        2100: dict(corr=(0, 0, 222_222, 1)),
+        3300: dict(slip=(0, True, 9)),
+        3500: dict(corr=(1, 0, -33_333, 6)),
+    }
+    stream = Stream(seed, contexts=[(0, 14), (0, 14)])
+    index = 0
+    marks = {}
+    cycle = 0
+    while index < count:
+        item = model.Cycle(data=np.zeros((NUM_ANT, 2), complex))
+        if not gaps[cycle] or cycle < model.ACQ_LATENCY:
+            item.smp_valid = True
+            item.pidx = index
+            item.data = data[index]
+            marks[index] = len(stream.cycles)
+            index += 1
+        stream.cycles.append(item)
+        cycle += 1
+    stream.idle(40)
+
+    # Present each event 44 cycles after its pair, the detector's latency
+    for pair, fields in events.items():
+        at = marks[pair] + model.ACQ_LATENCY
+        target = stream.cycles[at]
+        for name, value in fields.items():
+            if name == "corr":
+                correct(target, value[0], value[1], value[2], value[3] + model.LAND_DISTANCE)
+            elif name == "slip":
+                target.slip_valid = True
+                target.slip_pkt, target.slip_late, target.slip_win = value
+            else:
+                setattr(target, name, value)
+    return stream
+
+
+@cocotb.test()
+async def input_gaps_change_no_value(dut):
+    """The same pairs and events with and without input gaps give the same derotated pairs and versions."""
+    outputs = []
+    for name, rate in (("no gaps", 0.0), ("gaps", 0.3)):
+        stream = gap_stream(17, rate)
+        rtl_pairs = await run_stream(dut, name, stream)
+        result = check_against_model(dut, name, stream, rtl_pairs)
+        assert len(result.applied) == 2, f"{name}: applied at {result.applied}, expected two"
+        assert len(result.slips) == 1, f"{name}: slip not taken"
+        outputs.append({pidx: (data, ver) for _, pidx, data, ver in rtl_pairs})
+    differ = [pidx for pidx in outputs[0] if pidx >= 300
+              and (not np.array_equal(outputs[0][pidx][0], outputs[1][pidx][0])
+                   or outputs[0][pidx][1] != outputs[1][pidx][1])]
+    assert not differ, f"gaps changed {len(differ)} pairs, the first {differ[:5]}"
+    dut._log.info("gaps: %d pairs equal with and without gaps", len(outputs[0]))
 
 
 @cocotb.test()
 async def reset_in_traffic(dut):
     """A reset with pairs in flight drops them and clears the state; the cycle after it is taken."""
-    stream = Stream(15, contexts=[(0, 4), (0, 4)])
-    stream.idle(6, valid_rate=1.0)
+    stream = Stream(15, contexts=[(0, 8), (0, 8)])
+    lead_in(stream)
+    stream.idle(1, valid_rate=1.0)
     stream.last().acq_valid = True
     stream.last().acq_incr = 7_654_321
     stream.idle(200, valid_rate=1.0)
     stream.last().plan_valid = True
     stream.last().plan_start = stream.next_sidx - 300
     stream.idle(40, valid_rate=1.0)
-    stream.last().corr_valid = (True, False)
-    stream.last().corr_delta = (55_555, 0)
+    correct(stream.last(), 0, 0, 55_555, 6)
     stream.idle(300, valid_rate=1.0)
     split = stream.now
     stream.idle(3, valid_rate=1.0)

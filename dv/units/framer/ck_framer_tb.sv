@@ -35,6 +35,7 @@ module ck_framer_tb
   localparam int unsigned F_CP_LONG = 66;
   localparam int unsigned F_NUM_DATA = 67;
   localparam int unsigned F_ANT_MASK = 77;
+  localparam int unsigned F_SLIP_WIN = 81;
 
   logic           [ STIM_W-1:0]            stim_mem        [MAX_CYCLES];
   logic           [ STIM_W-1:0]            stim;
@@ -75,6 +76,8 @@ module ck_framer_tb
   logic                                    seq_abort;
   logic                                    slip_ack;
   ck_slip_req_t                            slip_ack_req;
+  logic           [  SYM_CNT_W:0]          slip_win;
+  logic           [  SYM_CNT_W:0]          slip_ack_win;
 
   // Observed outputs
   logic                                    win_valid;
@@ -140,8 +143,10 @@ module ck_framer_tb
       .dec_start_sidx  (dec_start_sidx),
       .slip_valid      (slip_valid),
       .slip_req        (slip_req),
+      .slip_win        (slip_win),
       .slip_ack        (slip_ack),
       .slip_ack_req    (slip_ack_req),
+      .slip_ack_win    (slip_ack_win),
       .buf_wr_next_pidx(wr_next_pidx),
       .buf_rd_en       (rd_en),
       .buf_rd_pidx     (rd_pidx),
@@ -204,6 +209,7 @@ module ck_framer_tb
     slip_valid = word[F_SLIP_VALID];
     slip_req.pkt = word[F_SLIP_PKT];
     slip_req.late = word[F_SLIP_LATE];
+    slip_win = word[F_SLIP_WIN+:SYM_CNT_W+1];
     ctx_next = '0;
     ctx_next.cp_long = word[F_CP_LONG];
     ctx_next.num_data = word[F_NUM_DATA+:SYM_CNT_W];
@@ -217,10 +223,10 @@ module ck_framer_tb
         || stat_detect || stat_false_trig || stat_sync_fail || stat_packet;
     if (strobes || stat_state != last_state || cycle == 0) begin
       $fwrite(out_file,
-              "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h",
+              "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h",
               cycle, win_valid, win_first, win_tag.pkt, win_tag.kind, win_tag.index, win_tag.last,
               win_tag.slip, win_tag.nco_ver, pkt_done, pkt_done_pkt, slip_ack, slip_ack_req.pkt,
-              slip_ack_req.late, rearm, agc_release, seq_abort, {stat_detect, stat_false_trig,
+              slip_ack_req.late, slip_ack_win, rearm, agc_release, seq_abort, {stat_detect, stat_false_trig,
                                                                  stat_sync_fail, stat_packet},
               stat_state, cur_pkt, {arm, ant_mask});
       for (int unsigned a = 0; a < NUM_ANT; a++) begin

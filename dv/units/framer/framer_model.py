@@ -7,6 +7,8 @@ PIDX_MOD = 1 << 15
 PAIRS = 256
 ISSUE_TO_FIRST = 4
 ISSUE_TO_DONE = 260
+SLIP_DISTANCE = 6
+WIN_MOD = 1 << 11
 
 KIND_LS1 = 0
 KIND_LS2 = 1
@@ -53,6 +55,7 @@ class Inputs:
     slip_valid: int = 0
     slip_pkt: int = 0
     slip_late: int = 0
+    slip_win: int = 0
     cp_long: int = 0
     num_data: int = 0
     ant_mask: int = 0
@@ -73,6 +76,7 @@ class Record:
     count: int = 0
     left: int = 0
     slip: bool = False
+    pending: tuple = None    # (window, late) of an accepted slip not yet applied
 
 
 @dataclass
@@ -190,13 +194,21 @@ class Model:
         dec_take = (
             inputs.dec_valid and inputs.dec_ok and not abort and not records[dec_pkt].active
         )
-        slip_take = (
+        target = (inputs.slip_win + SLIP_DISTANCE) % WIN_MOD
+        slip_take = bool(
             inputs.slip_valid
             and not abort
             and records[inputs.slip_pkt].active
-            and not (issue_last and self.head == inputs.slip_pkt)
+            and target <= self.slots[inputs.slip_pkt].num_data + 1
         )
-        slip_delta = 1 if inputs.slip_late else -1
+        if slip_take:
+            record = records[inputs.slip_pkt]
+            issuing = issue and self.head == inputs.slip_pkt
+            assert record.pending is None and (target > record.count or target == record.count and not issuing), (
+                f"cycle {cycle}: slip for window {target} with {record.count} issued")
+        due = [record.active and record.pending is not None and record.pending[0] == record.count
+               for record in records]
+        assert not (issue and due[self.head]), f"cycle {cycle}: window issued before its slip"
         slots = [Context(**vars(slot)) for slot in self.slots]
 
         if issue:
@@ -220,7 +232,7 @@ class Model:
         # Presence of the head window's last pair, seen in the next cycle
         last_pair = ((head.start + 511) % SIDX_MOD) >> 1
         present = signed(self.wr_next - last_pair, PIDX_MOD) > 0
-        changed = bool((inputs.dec_valid and inputs.dec_ok) or slip_take)
+        changed = bool((inputs.dec_valid and inputs.dec_ok) or slip_take or any(due))
         wr_next = (inputs.rot_pidx + 1) % PIDX_MOD if inputs.rot_valid else self.wr_next
         head_index = self.head
 
@@ -230,22 +242,28 @@ class Model:
                 if abort:
                     record.active = False
                     record.slip = False
-                elif dec_take and dec_pkt == p:
+                    record.pending = None
+                    continue
+                if dec_take and dec_pkt == p:
                     record.active = True
                     record.start = inputs.dec_start
                     record.count = 0
                     record.left = slots[p].num_data + 1
                     record.slip = False
-                elif issue and head_index == p:
-                    step = period(slots[p].cp_long) + (slip_delta if slip_hit else 0)
+                    record.pending = None
+                    continue
+                if issue and head_index == p:
                     record.active = record.left != 0
-                    record.start = (record.start + step) % SIDX_MOD
+                    record.start = (record.start + period(slots[p].cp_long)) % SIDX_MOD
                     record.count += 1
                     record.left -= 1
-                    record.slip = slip_hit
-                elif slip_hit:
-                    record.start = (record.start + slip_delta) % SIDX_MOD
+                    record.slip = False
+                elif due[p]:
+                    record.start = (record.start + (1 if record.pending[1] else -1)) % SIDX_MOD
                     record.slip = True
+                    record.pending = None
+                if slip_hit:
+                    record.pending = (target, bool(inputs.slip_late))
             if issue_last:
                 self.head ^= 1
             elif dec_take and not records[head_index].active:
@@ -256,7 +274,7 @@ class Model:
             self.present = present
             self.changed = changed
             self.wr_next = wr_next
-            self.slip_ack = (inputs.slip_pkt, inputs.slip_late) if slip_take else None
+            self.slip_ack = (inputs.slip_pkt, inputs.slip_late, target) if slip_take else None
 
         return commit
 

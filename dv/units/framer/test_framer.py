@@ -93,8 +93,10 @@ class Builder:
         self.packets.append((start, events))
         return events
 
-    def slip(self, cycle, pkt, late):
-        self.set(cycle, slip_valid=1, slip_pkt=pkt, slip_late=int(late))
+    def slip(self, cycle, pkt, late, window):
+        """Request a slip measured on window - 6, so that it moves window."""
+        self.set(cycle, slip_valid=1, slip_pkt=pkt, slip_late=int(late),
+                 slip_win=(window - fm.SLIP_DISTANCE) % (1 << 11))
 
     def words(self):
         for item in self.inputs:
@@ -117,6 +119,7 @@ class Builder:
             word |= item.cp_long << 66
             word |= item.num_data << 67
             word |= item.ant_mask << 77
+            word |= item.slip_win << 81
             yield f"{word:032x}"
 
 
@@ -153,7 +156,7 @@ def parse_output(path):
             fields = line.split()
             if not fields:
                 continue
-            numbers = [int(value) for value in fields[:20]]
+            numbers = [int(value) for value in fields[:21]]
             row = {
                 "cycle": numbers[0],
                 "win_valid": numbers[1],
@@ -162,15 +165,15 @@ def parse_output(path):
                 "pkt_done": numbers[9],
                 "pkt_done_pkt": numbers[10],
                 "slip_ack": numbers[11],
-                "slip_ack_req": (numbers[12], numbers[13]),
-                "rearm": numbers[14],
-                "agc_release": numbers[15],
-                "seq_abort": numbers[16],
-                "stat": numbers[17],
-                "state": numbers[18],
-                "cur_pkt": numbers[19],
-                "levels": int(fields[20], 16),
-                "data": [None if "x" in value else int(value, 16) for value in fields[21:]],
+                "slip_ack_req": (numbers[12], numbers[13], numbers[14]),
+                "rearm": numbers[15],
+                "agc_release": numbers[16],
+                "seq_abort": numbers[17],
+                "stat": numbers[18],
+                "state": numbers[19],
+                "cur_pkt": numbers[20],
+                "levels": int(fields[21], 16),
+                "data": [None if "x" in value else int(value, 16) for value in fields[22:]],
             }
             rows.append(row)
     return rows
@@ -403,45 +406,47 @@ async def test_valid_low_after_packet(dut):
 
 @cocotb.test()
 async def test_slips(dut):
-    """Slips both ways mid-packet, a slip in an issue cycle, and a stale slip."""
+    """Slips both ways move the sixth window after the one they were measured on, whenever they arrive."""
     await start_clock(dut)
-    start, cp_long, num_data = 1800, 0, 6
-    base = single_packet(6500, start, cp_long, num_data, continuous(6500))
+    length = 8000
+    start, cp_long, num_data = 1800, 0, 12
+    base = single_packet(length, start, cp_long, num_data, continuous(length))
     plan = fm.Model(version_of_pair).run(base.inputs)
     issue = plan.issue_cycles
     assert len(issue) == num_data + 2
 
-    builder = single_packet(6500, start, cp_long, num_data, continuous(6500))
-    # Late slip in the middle of data 1, applies to data 2
-    builder.slip(issue[3] + 100, 0, True)
-    # Early slip in the issue cycle of data 3, applies to data 4
-    builder.slip(issue[5], 0, False)
-    # Late slip one cycle before the issue of data 5 moves data 5 itself
-    builder.slip(issue[7] - 30, 0, True)
-    # Stale slip after the last window was issued
-    builder.slip(issue[7] + 400, 0, True)
+    builder = single_packet(length, start, cp_long, num_data, continuous(length))
+    # Late slip measured on window 2, in the middle of window 3
+    builder.slip(issue[3] + 100, 0, True, 8)
+    # Early slip measured on window 3, in the issue cycle of window 8
+    builder.slip(issue[8], 0, False, 9)
+    # Late slip for the very next window, well before its issue
+    builder.slip(issue[9] + 30, 0, True, 10)
+    # Slip whose window lies past the packet's last
+    builder.slip(issue[10] + 10, 0, True, num_data + 2)
     # Slip for a packet bit that never had a decision
-    builder.slip(issue[2] + 10, 1, True)
+    builder.slip(issue[2] + 10, 1, True, 8)
     expected, actual = await run_scenario(dut, "slips", builder)
     check_packet_windows(
-        "slips", actual, start, cp_long, num_data, slips={4: 1, 6: -1, 7: 1}
+        "slips", actual, start, cp_long, num_data, slips={8: 1, 9: -1, 10: 1}
     )
     assert len(actual.slip_ack) == 3, f"slips: {len(actual.slip_ack)} acknowledged, expected 3"
-    log("slips: stale and unknown-packet requests discarded")
+    assert [ack[3] for ack in actual.slip_ack] == [8, 9, 10], f"slips: acknowledged {actual.slip_ack}"
+    log("slips: out-of-packet and unknown-packet requests discarded")
 
-    # A request in the issue cycle of the last window is discarded
-    builder = single_packet(6500, start, cp_long, num_data, continuous(6500))
-    builder.slip(issue[3] + 100, 0, False)
-    builder.slip(issue[7], 0, True)
-    expected, actual = await run_scenario(dut, "slip at the last issue", builder)
-    check_packet_windows("slip at the last issue", actual, start, cp_long, num_data, slips={4: -1})
-    assert len(actual.slip_ack) == 1, "slip at the last issue: request was accepted"
+    # A slip for the packet's last window is accepted and moves it
+    builder = single_packet(length, start, cp_long, num_data, continuous(length))
+    builder.slip(issue[8] + 100, 0, False, num_data + 1)
+    expected, actual = await run_scenario(dut, "slip of the last window", builder)
+    check_packet_windows("slip of the last window", actual, start, cp_long, num_data,
+                         slips={num_data + 1: -1})
+    assert len(actual.slip_ack) == 1, "slip of the last window: request not accepted"
 
     # A request in the cycle before an issue delays that issue by one cycle
-    builder = single_packet(6500, start, cp_long, num_data, continuous(6500))
-    builder.slip(issue[5] - 1, 0, False)
+    builder = single_packet(length, start, cp_long, num_data, continuous(length))
+    builder.slip(issue[5] - 1, 0, False, 8)
     expected, actual = await run_scenario(dut, "slip before an issue", builder)
-    check_packet_windows("slip before an issue", actual, start, cp_long, num_data, slips={5: -1})
+    check_packet_windows("slip before an issue", actual, start, cp_long, num_data, slips={8: -1})
     assert actual.windows[5]["first"] == issue[5] + fm.ISSUE_TO_FIRST + 1, (
         "slip before an issue: issue not held for a cycle"
     )
@@ -485,7 +490,7 @@ async def test_back_to_back(dut):
     plan = fm.Model(version_of_pair).run(build().inputs)
     builder = build()
     # Late slip for the first packet while the second one is in acquisition
-    builder.slip(plan.issue_cycles[5] + 50, 0, True)
+    builder.slip(plan.issue_cycles[5] + 50, 0, True, 6)
     expected, actual = await run_scenario(dut, "back to back", builder)
     check_packet_windows("back to back", actual, first, first_cp, first_n, pkt=0, slips={6: 1})
     check_packet_windows("back to back", actual, second, second_cp, second_n, pkt=1)
@@ -514,7 +519,7 @@ async def test_reset_mid_packet(dut):
     # Clear the stimulus of the first stream after the reset
     builder.fill(resume, length, smp_valid=0, rot_valid=0)
     builder.stream(resume, continuous(length - resume), rot_delay=0)
-    builder.slip(resume, 0, True)
+    builder.slip(resume, 0, True, 6)
     second = 1801
     builder.packet(second)
     expected, actual = await run_scenario(dut, "reset mid packet", builder)
@@ -593,7 +598,7 @@ async def test_false_trigger_and_release(dut):
     has entered, with a slip counted in the packet end."""
     await start_clock(dut)
     length = 9000
-    start, cp_long, num_data = 2600, 1, 3
+    start, cp_long, num_data = 2600, 1, 8
 
     def build():
         builder = new_builder(length)
@@ -607,7 +612,7 @@ async def test_false_trigger_and_release(dut):
 
     plan = fm.Model(version_of_pair).run(build().inputs)
     builder = build()
-    builder.slip(plan.issue_cycles[2] + 20, 0, True)
+    builder.slip(plan.issue_cycles[2] + 20, 0, True, 6)
     expected, actual = await run_scenario(dut, "false trigger and release", builder)
     assert len(actual.strobes["stat_false_trig"]) == 1, "false trigger not counted"
     assert len(actual.strobes["stat_detect"]) == 2, "detections not counted"
@@ -618,7 +623,7 @@ async def test_false_trigger_and_release(dut):
     assert actual.strobes["rearm"] == [want], f"rearm at {actual.strobes['rearm']}, expected {want}"
     assert want in actual.strobes["agc_release"], "no release at the packet end"
     assert actual.strobes["stat_packet"] == [want], "packet not counted at its end"
-    check_packet_windows("false trigger", actual, start, cp_long, num_data, slips={3: 1})
+    check_packet_windows("false trigger", actual, start, cp_long, num_data, slips={6: 1})
 
 
 @cocotb.test()
@@ -646,11 +651,11 @@ async def test_random_packets(dut):
     start = 1800 + rng.randrange(2)
     for _ in range(6):
         cp_long = rng.randrange(2)
-        num_data = rng.randrange(9)
+        num_data = rng.randrange(12)
         plans.append((start, cp_long, num_data))
         end = max(packet_end(start, cp_long, num_data), start + DEC_LAG)
         start = end + SHORT_SECTION + rng.randrange(400)
-    samples = plans[-1][0] + packet_end(0, 1, 9) + 2 * DRAIN
+    samples = plans[-1][0] + packet_end(0, 1, 9) + 2 * DRAIN + 9 * 640
     length = int(samples / 2 / 0.8) + 4000
     builder = new_builder(length)
     builder.stream(4, random_valid(length, SEED + 1, density=0.8))
@@ -661,10 +666,22 @@ async def test_random_packets(dut):
         if number + 1 < len(plans):
             _, next_cp, next_n = plans[number + 1]
             builder.context(events["freeze"] + 1, next_cp, next_n, ant_mask=rng.randrange(1, 16))
-        end_cycle = builder.sample_cycle(packet_end(start, cp_long, num_data) - 1)
-        for _ in range(rng.randrange(4)):
-            cycle = rng.randrange(events["decision"], end_cycle + 2000)
-            builder.slip(cycle, rng.choice((0, 1, number % 2)), rng.randrange(2))
+
+    # Request slips inside each packet's window, past its last one and for the other bit
+    plan = fm.Model(version_of_pair).run(builder.inputs)
+    first = 0
+    for number, (start, cp_long, num_data) in enumerate(plans):
+        issue = plan.issue_cycles[first:first + num_data + 2]
+        first += num_data + 2
+        bit = number % 2
+        if num_data + 2 > fm.SLIP_DISTANCE:
+            measured = rng.randrange(num_data + 2 - fm.SLIP_DISTANCE)
+            cycle = rng.randrange(issue[measured] + 1, issue[measured + 4])
+            builder.slip(cycle, bit, rng.randrange(2), measured + fm.SLIP_DISTANCE)
+        if rng.randrange(2):
+            builder.slip(issue[-1] - 5, bit, rng.randrange(2), num_data + 2)
+        if rng.randrange(2):
+            builder.slip(issue[0] + 3, 1 - bit, rng.randrange(2), 6)
     expected, actual = await run_scenario(dut, "random packets", builder)
     total = sum(num_data + 2 for _, _, num_data in plans)
     assert len(actual.windows) == total, f"random packets: {len(actual.windows)} windows of {total}"
