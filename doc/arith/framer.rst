@@ -177,6 +177,12 @@ Slip requests
    so the derotator has not passed its start. An assertion checks that
    window ``T`` has not been issued when the request is accepted.
 
+   The pilot tracker sends a new slip only from a symbol that carries the
+   previous one, which is window ``T`` or later, so at most one accepted slip
+   of a packet waits for its window. A second accepted slip while one waits
+   is a contract violation, flagged by an assertion, and its effect is not
+   specified.
+
 Abort
    ``seq_abort`` in cycle ``t`` deactivates both records and clears their slip
    flags. No window is issued in cycle ``t`` or later. A window already issued
