@@ -1,13 +1,19 @@
-"""Cycle model of the framer and packet sequencer."""
+"""Cycle model of the framer and packet sequencer.
+
+The reference model has no cycle-level stage for these two units, so their
+control rules stay here. The slip distance is the reference model's.
+"""
 
 from dataclasses import dataclass, field
+
+from ck_model.rx import LANDING_WINDOWS
 
 SIDX_MOD = 1 << 16
 PIDX_MOD = 1 << 15
 PAIRS = 256
 ISSUE_TO_FIRST = 4
 ISSUE_TO_DONE = 260
-SLIP_DISTANCE = 6
+SLIP_DISTANCE = LANDING_WINDOWS
 WIN_MOD = 1 << 11
 
 KIND_LS1 = 0
