@@ -75,10 +75,13 @@ module ck_derotate
   logic [1:0] corr_valid_q;
   corr_t corr_q[2];
   logic [GRID_W-1:0] corr_land_q[2];
+  logic [GRID_W-1:0] corr_land[2];
+  logic [1:0] land_inside_q;
   logic slip_q;
   logic slip_pkt_q;
   logic slip_late_q;
   logic [GRID_W-1:0] slip_win_q;
+  logic [GRID_W-1:0] slip_before_q;
 
   // Acquisition origin
   logic [ACQ_LATENCY:0] smp_hist_q;
@@ -139,10 +142,10 @@ module ck_derotate
   logic slip_now;
   logic slip_pend_q;
   logic slip_pend_late_q;
-  logic [GRID_W-1:0] slip_pend_win_q;
+  logic [GRID_W-1:0] slip_pend_before_q;
   logic slip_due;
   logic slip_due_late;
-  logic [SIDX_W-1:0] step_size;
+  logic [SIDX_W-1:0] slip_step;
 
   // Step stage
   logic s2_valid_q;
@@ -247,11 +250,22 @@ module ck_derotate
     plan_period_q <= symbol_period(ctx_slots[plan_pkt].cp_long);
     plan_last_q <= GRID_W'(ctx_slots[plan_pkt].num_data) + GRID_W'(2'd2);
     corr_q <= corr;
-    corr_land_q[0] <= corr_win[0] + LAND_DISTANCE;
-    corr_land_q[1] <= corr_win[1] + LAND_DISTANCE;
+    corr_land_q <= corr_land;
     slip_pkt_q <= slip_pkt;
     slip_late_q <= slip_late;
     slip_win_q <= slip_win;
+    slip_before_q <= slip_win - 1'b1;
+  end
+
+  // Check each landing window against the grid of the next cycle
+  // The compare is taken a cycle early, off the acceptance path. A plan in this cycle sets
+  // the grid of the next one.
+  for (genvar i = 0; i < 2; i++) begin : g_land
+    assign corr_land[i] = corr_win[i] + LAND_DISTANCE;
+
+    always_ff @(posedge clk) begin
+      land_inside_q[i] <= corr_land[i] < (plan_q ? plan_last_q : last_k_q);
+    end
   end
 
   // Count the gap cycles behind the detector's acquisition
@@ -287,7 +301,7 @@ module ck_derotate
   // Accept corrections of the running packet
   for (genvar i = 0; i < 2; i++) begin : g_accept
     assign accept[i] = corr_valid_q[i] && grid_q != GRID_IDLE && corr_q[i].pkt == grid_pkt_q && !acq_q
-        && corr_land_q[i] < last_k_q;
+        && land_inside_q[i];
   end
 
   assign accept_land = accept[0] ? corr_land_q[0] : corr_land_q[1];
@@ -331,10 +345,9 @@ module ck_derotate
   // Take the framer's slips of the running packet
   assign slip_take = slip_q && grid_q != GRID_IDLE && slip_pkt_q == grid_pkt_q && !acq_q && !plan_q;
   assign slip_now = slip_take && slip_win_q == bound_k_q && !step_bound;
-  assign slip_due = slip_take && slip_win_q == bound_k_q + 1'b1
-      || slip_pend_q && slip_pend_win_q == bound_k_q + 1'b1;
-  assign slip_due_late = slip_take && slip_win_q == bound_k_q + 1'b1 ? slip_late_q : slip_pend_late_q;
-  assign step_size = SIDX_W'(period_q) + (slip_due ? (slip_due_late ? ONE_SAMPLE : -ONE_SAMPLE) : '0);
+  assign slip_due = slip_take && slip_before_q == bound_k_q || slip_pend_q && slip_pend_before_q == bound_k_q;
+  assign slip_due_late = slip_take && slip_before_q == bound_k_q ? slip_late_q : slip_pend_late_q;
+  assign slip_step = slip_due ? (slip_due_late ? ONE_SAMPLE : -ONE_SAMPLE) : '0;
 
   // Follow the window grid
   always_ff @(posedge clk or negedge rst_n) begin
@@ -348,7 +361,7 @@ module ck_derotate
       next_sidx_q <= '0;
       slip_pend_q <= 1'b0;
       slip_pend_late_q <= 1'b0;
-      slip_pend_win_q <= '0;
+      slip_pend_before_q <= '0;
     end else begin
       if (in_valid_q) begin
         next_sidx_q <= {in_pidx_q + 1'b1, 1'b0};
@@ -366,7 +379,7 @@ module ck_derotate
         slip_pend_q <= 1'b0;
       end else begin
         if (step_bound) begin
-          bound_q   <= bound_q + step_size;
+          bound_q   <= bound_q + SIDX_W'(period_q) + slip_step;
           bound_k_q <= bound_k_q + 1'b1;
           if (bound_k_q == last_k_q) begin
             grid_q <= GRID_IDLE;
@@ -384,10 +397,10 @@ module ck_derotate
         if (step_bound && slip_due) begin
           slip_pend_q <= 1'b0;
         end
-        if (slip_take && !slip_now && !(step_bound && slip_win_q == bound_k_q + 1'b1)) begin
+        if (slip_take && !slip_now && !(step_bound && slip_before_q == bound_k_q)) begin
           slip_pend_q <= 1'b1;
           slip_pend_late_q <= slip_late_q;
-          slip_pend_win_q <= slip_win_q;
+          slip_pend_before_q <= slip_before_q;
         end
       end
     end
