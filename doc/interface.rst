@@ -111,6 +111,11 @@ timing and the framer. The same samples therefore give the same output
 whatever the pattern of gaps, and only the cycles in which the output
 appears change.
 
+Because a correction measured on LS2 (window 1) lands at window 7, the first
+data symbol that the channel estimator's frequency correction reaches is data
+symbol 5. A packet with five or fewer data symbols is received without it,
+and the pilot tracker's own corrections and slips start later still.
+
 A sample whose I or Q part is -2048 or +2047 is saturated. Each antenna's
 saturation counter counts sample cycles in which at least one of its two
 samples is saturated.
@@ -275,7 +280,8 @@ Errors
    * - Invalid staged set at commit, or invalid tables at enable
      - refused, previous state kept
      - sticky ``CFG_ERR``
-   * - Slip or NCO correction for a packet that has ended
+   * - Slip or NCO correction whose landing window is past the packet's
+       last window, or for a packet that has ended
      - discarded
      - none
    * - Valid disagreement between active antennas
@@ -300,8 +306,11 @@ Requests that meet
    * - Clearing ``ENABLE`` and a detection
      - The detection is ignored and the receiver goes idle.
    * - Two NCO corrections (channel estimator and pilot tracker)
-     - Both are applied; their sum changes the increment at one window start.
+     - Each lands six windows after the window it was measured on. Two that
+       land at the same window start change the increment once, by their
+       sum.
    * - A slip request and the issue of a window
-     - The slip applies to the next window that has not been issued.
+     - The slip moves the sixth window after the window it was measured on,
+       whichever window is being issued.
    * - A table write while enabled
      - Refused with ``pslverr``; the table is unchanged.
