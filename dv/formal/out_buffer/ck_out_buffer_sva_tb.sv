@@ -75,21 +75,29 @@ module ck_out_buffer_sva_tb;
     end
   end
 
-  // Send one beat
+  // Leave the beat input idle for some cycles
+  // Drive each input once in a time step. Verilator does not keep the order of two
+  // nonblocking assignments to one variable when a timing control lies between them.
+  task automatic idle(input int cycles);
+    beat_valid <= 1'b0;
+    beat <= '0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Send one beat, then a gap now and then
+  // The beat stays on the input until the next send or idle replaces it.
   task automatic send(input logic first, input logic last, input logic packet_last,
                       input logic packet_bit);
     beat_valid <= 1'b1;
-    beat.data <= {$urandom(), $urandom(), $urandom()};
-    beat.last <= last;
-    beat.user.pkt_first <= first;
-    beat.user.pkt_last <= packet_last;
-    beat.user.early_end <= 1'($urandom_range(1));
+    beat <= '{
+        data: {$urandom(), $urandom(), $urandom()},
+        last: last,
+        user: '{pkt_first: first, pkt_last: packet_last, early_end: 1'($urandom_range(1))}
+    };
     beat_pkt <= packet_bit;
     @(posedge clk);
-    beat_valid <= 1'b0;
-    beat <= '0;
     while ($urandom_range(15) == 0) begin
-      @(posedge clk);
+      idle(1);
     end
   endtask
 
@@ -101,7 +109,7 @@ module ck_out_buffer_sva_tb;
       for (int b = 0; b < SYMBOL_BEATS; b++) begin
         if (sent == cut_at) begin
           enable <= 1'b0;
-          repeat ($urandom_range(3, 1)) @(posedge clk);
+          idle($urandom_range(3, 1));
           enable <= 1'b1;
           return;
         end
@@ -135,17 +143,15 @@ module ck_out_buffer_sva_tb;
     directed = 1'b1;
     for (int b = 0; b < SYMBOL_BEATS; b++) begin
       beat_valid <= 1'b1;
-      beat.data <= DATA_W'(b);
-      beat.last <= b == SYMBOL_BEATS - 1;
-      beat.user.pkt_first <= b == 0;
-      beat.user.pkt_last <= 1'b0;
-      beat.user.early_end <= 1'b0;
+      beat <= '{
+          data: DATA_W'(b),
+          last: b == SYMBOL_BEATS - 1,
+          user: '{pkt_first: b == 0, pkt_last: 1'b0, early_end: 1'b0}
+      };
       beat_pkt <= 1'b1;
       @(posedge clk);
     end
-    beat_valid <= 1'b0;
-    beat <= '0;
-    repeat (SYMBOL_BEATS - 1) @(posedge clk);
+    idle(SYMBOL_BEATS - 1);
     enable <= 1'b0;
     @(posedge clk);
     enable <= 1'b1;
@@ -155,7 +161,7 @@ module ck_out_buffer_sva_tb;
         send(s == 0 && b == 0, b == SYMBOL_BEATS - 1, s == 2 && b == SYMBOL_BEATS - 1, 1'b0);
       end
     end
-    repeat (4 * SYMBOL_BEATS) @(posedge clk);
+    idle(4 * SYMBOL_BEATS);
     $display("out_buffer_sva: directed case, %0d early-end marks left the buffer, 1 expected",
              marks_out);
     if (marks_out != 1) begin
@@ -193,13 +199,13 @@ module ck_out_buffer_sva_tb;
       if (packet == NUM_PACKETS / 2) begin
         send(1'b1, 1'b0, 1'b0, 1'b1);
         rst_n <= 1'b0;
-        repeat (3) @(posedge clk);
+        idle(3);
         rst_n <= 1'b1;
       end
     end
 
     // Drain the buffer past the longest stall
-    repeat (2000) @(posedge clk);
+    idle(2000);
 
     if (u_sva.tracked_departures < 100 || u_sva.marks_seen == 0 || u_sva.drops_seen == 0
         || u_sva.lost_seen == 0) begin

@@ -71,24 +71,36 @@ module ck_regs_sva_tb;
     status <= ck_status_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
   end
 
+  // Leave the bus idle for some cycles
+  // Drive the request once in a time step. Verilator does not keep the order of two
+  // nonblocking assignments to one variable when a timing control lies between them.
+  task automatic idle(input int cycles);
+    apb_req <= '0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
   // Run one APB access with a setup and an access phase
+  // The access phase stays on the bus until the next setup phase or idle replaces it.
   task automatic access(input logic write, input logic [APB_ADDR_W-1:0] address,
                         input logic [APB_DATA_W-1:0] data, input logic [3:0] strobe);
-    apb_req.psel <= 1'b1;
-    apb_req.penable <= 1'b0;
-    apb_req.pwrite <= write;
-    apb_req.paddr <= address;
-    apb_req.pwdata <= data;
-    apb_req.pstrb <= write ? strobe : 4'd0;
-    apb_req.pprot <= 3'($urandom());
+    apb_req <= '{
+        psel: 1'b1,
+        penable: 1'b0,
+        pwrite: write,
+        paddr: address,
+        pwdata: data,
+        pstrb: write ? strobe : 4'd0,
+        pprot: 3'($urandom())
+    };
     @(posedge clk);
     apb_req.penable <= 1'b1;
     @(posedge clk);
     while (!apb_rsp.pready) begin
       @(posedge clk);
     end
-    apb_req <= '0;
-    repeat ($urandom_range(1)) @(posedge clk);
+    if ($urandom_range(1)) begin
+      idle(1);
+    end
   endtask
 
   // Pick a value inside the commit rules half of the time, else near their limits
@@ -165,6 +177,7 @@ module ck_regs_sva_tb;
 
       // Reset once in mid-traffic
       if (count == NUM_ACCESSES / 2) begin
+        idle(0);
         rst_n <= 1'b0;
         repeat (3) @(posedge clk);
         rst_n <= 1'b1;
@@ -176,6 +189,7 @@ module ck_regs_sva_tb;
       end
     end
 
+    idle(1);
     if (u_sva.commits_refused < 20 || u_sva.commits_accepted < 20 || u_sva.enabled_writes < 100) begin
       $error("regs_sva: properties not exercised (%0d refused, %0d accepted, %0d enabled writes)",
              u_sva.commits_refused, u_sva.commits_accepted, u_sva.enabled_writes);
