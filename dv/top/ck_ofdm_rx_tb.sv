@@ -37,6 +37,8 @@ module ck_ofdm_rx_tb
   localparam int unsigned STIM_W = MAX_ANT + MAX_ANT * PAIR_W;
   localparam int unsigned BEAT_W = 2 * $bits(ck_lane_t);
   localparam int unsigned MAX_CYCLES = 1 << 16;
+  localparam realtime HALF_PERIOD = 1.0;
+  localparam realtime VIEW_DELAY = HALF_PERIOD / 2;
 
   logic            [ STIM_W-1:0] stim_mem      [MAX_CYCLES];
   logic                          ready_mem     [MAX_CYCLES];
@@ -50,6 +52,12 @@ module ck_ofdm_rx_tb
   logic                          streaming;
   logic                          ready_running;
   logic            [        2:0] last_strobes;
+
+  // Counters behind the test's view
+  logic            [       31:0] clock_cycle;
+  logic            [       31:0] beats_taken;
+  logic            [       31:0] stim_steps;
+  logic                          stim_finished;
 
   // Device under test ports
   logic            [NUM_ANT-1:0] ant_valid;
@@ -90,12 +98,20 @@ module ck_ofdm_rx_tb
   // Generate the clock
   initial begin
     clk = 1'b0;
-    forever #1 clk = ~clk;
+    forever #HALF_PERIOD clk = ~clk;
   end
 
   // Count cycles from time zero
-  initial cycle = '0;
-  always @(posedge clk) cycle <= cycle + 1;
+  initial clock_cycle = '0;
+  always @(posedge clk) clock_cycle <= clock_cycle + 1;
+
+  // Show the counters to the test a quarter period after the edge that moves them
+  // The tests read them right at clock edges. A value that changes at the edge
+  // reads old in one simulator and new in another.
+  assign #VIEW_DELAY cycle = clock_cycle;
+  assign #VIEW_DELAY beat_count = beats_taken;
+  assign #VIEW_DELAY stim_cycles = stim_steps;
+  assign #VIEW_DELAY stim_done = stim_finished;
 
   // Find the folder of the run files
   initial begin
@@ -127,24 +143,24 @@ module ck_ofdm_rx_tb
       if (beats_file == 0 || events_file == 0) begin
         $fatal(1, "harness: cannot open the records of run %0d", run_id);
       end
-      $fdisplay(events_file, "%0d start %0d", cycle, run_id);
+      $fdisplay(events_file, "%0d start %0d", clock_cycle, run_id);
       $fflush(events_file);
       stim_index <= '0;
       streaming <= (stim_length != 0);
-      stim_done <= (stim_length == 0);
-      stim_cycles <= '0;
+      stim_finished <= (stim_length == 0);
+      stim_steps <= '0;
       ready_index <= '0;
       ready_running <= !ready_on_valid;
-      beat_count <= '0;
+      beats_taken <= '0;
     end else begin
 
       // Step the sample stream
       if (streaming) begin
-        stim_index  <= stim_index + 1;
-        stim_cycles <= stim_cycles + 1;
+        stim_index <= stim_index + 1;
+        stim_steps <= stim_steps + 1;
         if (stim_index + 1 == stim_length) begin
           streaming <= 1'b0;
-          stim_done <= 1'b1;
+          stim_finished <= 1'b1;
         end
       end
 
@@ -156,10 +172,10 @@ module ck_ofdm_rx_tb
 
       // Record every accepted beat
       if (rst_n && m_axis_tvalid && m_axis_tready && beats_file != 0) begin
-        $fdisplay(beats_file, "%0d %0d %h %0d %0d", beat_count, cycle, m_axis_tdata, m_axis_tlast,
-                  m_axis_tuser);
+        $fdisplay(beats_file, "%0d %0d %h %0d %0d", beats_taken, clock_cycle, m_axis_tdata,
+                  m_axis_tlast, m_axis_tuser);
         $fflush(beats_file);
-        beat_count <= beat_count + 1;
+        beats_taken <= beats_taken + 1;
       end
     end
   end
@@ -167,12 +183,12 @@ module ck_ofdm_rx_tb
   // Start with no run
   initial begin
     streaming = 1'b0;
-    stim_done = 1'b0;
+    stim_finished = 1'b0;
     stim_index = '0;
-    stim_cycles = '0;
+    stim_steps = '0;
     ready_index = '0;
     ready_running = 1'b0;
-    beat_count = '0;
+    beats_taken = '0;
     last_strobes = '0;
   end
 
@@ -198,10 +214,10 @@ module ck_ofdm_rx_tb
   always @(posedge clk) begin
     if (events_file != 0) begin
       if (agc_freeze != last_strobes[0])
-        $fdisplay(events_file, "%0d agc_freeze %0d", cycle, agc_freeze);
+        $fdisplay(events_file, "%0d agc_freeze %0d", clock_cycle, agc_freeze);
       if (agc_release != last_strobes[1])
-        $fdisplay(events_file, "%0d agc_release %0d", cycle, agc_release);
-      if (irq != last_strobes[2]) $fdisplay(events_file, "%0d irq %0d", cycle, irq);
+        $fdisplay(events_file, "%0d agc_release %0d", clock_cycle, agc_release);
+      if (irq != last_strobes[2]) $fdisplay(events_file, "%0d irq %0d", clock_cycle, irq);
       if ({irq, agc_release, agc_freeze} != last_strobes) $fflush(events_file);
     end
     last_strobes <= {irq, agc_release, agc_freeze};
@@ -229,14 +245,23 @@ module ck_ofdm_rx_tb
   else begin
     sva_errors <= sva_errors + 1;
     $error("harness: stream payload changed while tvalid was high and tready low, cycle %0d",
-           cycle);
+           clock_cycle);
   end
 
   assert_quiet_in_reset :
   assert property (quiet_in_reset)
   else begin
     sva_errors <= sva_errors + 1;
-    $error("harness: output active in reset, cycle %0d", cycle);
+    $error("harness: output active in reset, cycle %0d", clock_cycle);
+  end
+
+  // Keep the test's view off the clock edges
+  // The check uses the clock's phase, not the edge events, so it fires in every simulator.
+  always @(cycle or beat_count or stim_cycles or stim_done) begin
+    if ($realtime > 0 && $realtime / HALF_PERIOD == $floor($realtime / HALF_PERIOD)) begin
+      sva_errors <= sva_errors + 1;
+      $error("harness: a counter read by the test moved at a clock edge, time %0t", $realtime);
+    end
   end
 
 endmodule
