@@ -40,6 +40,7 @@ class Job:
         self.log_file = None
         self.start = None
         self.seconds = 0.0
+        self.cpu = 0.0
         self.key = f"{kind}:{name}"
         self.estimate = 5.0
         self.priority = 0.0
@@ -217,12 +218,22 @@ def tail(path, count=15):
     return lines[-count:]
 
 
+def poll(job):
+    # Reap the job with its resource use, which counts every compiler and simulator below it
+    pid, status, usage = os.wait4(job.process.pid, os.WNOHANG)
+    if pid == 0:
+        return None
+    job.process.returncode = os.waitstatus_to_exitcode(status)
+    job.cpu = usage.ru_utime + usage.ru_stime
+    return job.process.returncode
+
+
 def finish(job, status, elapsed, reason=""):
     job.seconds = time.monotonic() - job.start
     job.log_file.close()
     job.state = "passed" if status == 0 else "failed"
     word = "done" if status == 0 else "FAILED"
-    log(f"[{elapsed():5.0f} s] {word} {job.kind} {job.name} in {job.seconds:.0f} s{reason}")
+    log(f"[{elapsed():5.0f} s] {word} {job.kind} {job.name} in {job.seconds:.0f} s, {job.cpu:.0f} s of CPU{reason}")
     if status != 0:
         for line in tail(job.log):
             print(f"    {line}")
@@ -262,11 +273,12 @@ def schedule(jobs, slots, timeouts, jobserver):
 
             time.sleep(0.5)
             for job in list(running):
-                status = job.process.poll()
+                status = poll(job)
                 limit = timeouts[job.kind == "build"]
                 if status is None and time.monotonic() - job.start > limit:
                     os.killpg(job.process.pid, signal.SIGKILL)
-                    job.process.wait()
+                    while poll(job) is None:
+                        time.sleep(0.1)
                     finish(job, 1, elapsed, f": timed out after {limit} s")
                     running.remove(job)
                 elif status is not None:
@@ -277,7 +289,8 @@ def schedule(jobs, slots, timeouts, jobserver):
         for job in running:
             with contextlib.suppress(ProcessLookupError):
                 os.killpg(job.process.pid, signal.SIGKILL)
-            job.process.wait()
+            with contextlib.suppress(ChildProcessError):
+                job.process.wait()
             job.log_file.close()
     return elapsed()
 
@@ -366,7 +379,9 @@ def main():
     if args.report_only:
         log("report only, no test was run")
     else:
-        log(f"{passed} tests passed, {failed} failed, run time {wall / 60:.1f} min")
+        cpu = sum(job.cpu for job in jobs.values())
+        log(f"{passed} tests passed, {failed} failed, run time {wall / 60:.1f} min, "
+            f"CPU time {cpu / 60:.1f} min")
     if failed or not result:
         sys.exit(1)
 
