@@ -75,6 +75,16 @@ module ck_out_buffer_sva_tb;
     end
   end
 
+  // Count the beats sent and the beats the unit saw
+  int unsigned beats_sent = 0;
+  int unsigned beats_seen = 0;
+
+  always @(posedge clk) begin
+    if (beat_valid) begin
+      beats_seen <= beats_seen + 1;
+    end
+  end
+
   // Leave the beat input idle for some cycles
   // Drive each input once in a time step. Verilator does not keep the order of two
   // nonblocking assignments to one variable when a timing control lies between them.
@@ -95,6 +105,7 @@ module ck_out_buffer_sva_tb;
         user: '{pkt_first: first, pkt_last: packet_last, early_end: 1'($urandom_range(1))}
     };
     beat_pkt <= packet_bit;
+    beats_sent++;
     @(posedge clk);
     while ($urandom_range(15) == 0) begin
       idle(1);
@@ -149,6 +160,7 @@ module ck_out_buffer_sva_tb;
           user: '{pkt_first: b == 0, pkt_last: 1'b0, early_end: 1'b0}
       };
       beat_pkt <= 1'b1;
+      beats_sent++;
       @(posedge clk);
     end
     idle(SYMBOL_BEATS - 1);
@@ -207,6 +219,10 @@ module ck_out_buffer_sva_tb;
     // Drain the buffer past the longest stall
     idle(2000);
 
+    // Fail when a beat the testbench sent never reached the unit
+    if (beats_seen != beats_sent) begin
+      $error("out_buffer_sva: %0d beats sent, %0d reached the unit", beats_sent, beats_seen);
+    end
     if (u_sva.tracked_departures < 100 || u_sva.marks_seen == 0 || u_sva.drops_seen == 0
         || u_sva.lost_seen == 0) begin
       $error("out_buffer_sva: properties not exercised (%0d tracked, %0d marks, %0d drops, %0d lost)",

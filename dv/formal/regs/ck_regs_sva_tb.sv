@@ -71,6 +71,16 @@ module ck_regs_sva_tb;
     status <= ck_status_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
   end
 
+  // Count the setup phases sent and the ones the unit saw
+  int unsigned setups_sent = 0;
+  int unsigned setups_seen = 0;
+
+  always @(posedge clk) begin
+    if (apb_req.psel && !apb_req.penable) begin
+      setups_seen <= setups_seen + 1;
+    end
+  end
+
   // Leave the bus idle for some cycles
   // Drive the request once in a time step. Verilator does not keep the order of two
   // nonblocking assignments to one variable when a timing control lies between them.
@@ -92,11 +102,15 @@ module ck_regs_sva_tb;
         pstrb: write ? strobe : 4'd0,
         pprot: 3'($urandom())
     };
+    setups_sent++;
     @(posedge clk);
     apb_req.penable <= 1'b1;
     @(posedge clk);
-    while (!apb_rsp.pready) begin
-      @(posedge clk);
+
+    // Allow no wait states, which the register file never inserts
+    if (!apb_rsp.pready) begin
+      $fatal(1, "regs_sva: no pready in the access phase of %0s %03h", write ? "write" : "read",
+             address);
     end
     if ($urandom_range(1)) begin
       idle(1);
@@ -190,6 +204,11 @@ module ck_regs_sva_tb;
     end
 
     idle(1);
+
+    // Fail when a setup phase the testbench sent never reached the unit
+    if (setups_seen != setups_sent) begin
+      $error("regs_sva: %0d setup phases sent, %0d reached the unit", setups_sent, setups_seen);
+    end
     if (u_sva.commits_refused < 20 || u_sva.commits_accepted < 20 || u_sva.enabled_writes < 100) begin
       $error("regs_sva: properties not exercised (%0d refused, %0d accepted, %0d enabled writes)",
              u_sva.commits_refused, u_sva.commits_accepted, u_sva.enabled_writes);
