@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import common, detect, derotate, equalize, fft, out_buffer, timing
+from . import common, detect, derotate, equalize, fft, framer as framing, out_buffer, timing
 from .chest import ChestSettings, estimate
 from .detect import DetectSettings
 from .equalize import EqualizeSettings
@@ -330,22 +330,15 @@ def packet_end(packet, config, decision_cycle):
     passed. Every accepted slip is acknowledged before the input reaches the
     window it moves, so R counts all of them.
     """
-    period = config.period
-    base = packet.decision.start + config.timing.backoff + fft.FFT_N
-
     def passed(bound):
         return smp_cycle(bound - 1) + 1
 
-    cycle = decision_cycle
-    for j in range(config.num_data + 1):
-        cycle = max(cycle + 1, passed(base + j * period))
-    end = base + (config.num_data + 1) * period + packet_slip_total(packet)
-    final = max(cycle + 1, passed(end))
-    return end, final + 1
+    return framing.packet_end(packet.decision.start, config.timing.backoff, config.num_data, config.period,
+                              packet_slip_total(packet), decision_cycle, passed)
 
 
 def packet_slip_total(packet):
-    return sum(1 if late else -1 for _, late, _ in packet.slips)
+    return framing.slip_offset([(target, late) for _, late, target in packet.slips])
 
 
 def pilot_entry_cycles(arrivals, complete, released=None):
@@ -371,9 +364,8 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, fr
     decision = packet.decision
     count = config.num_data + 2
     pending = {}
-    moves = {}
+    moves = []
     changes = []
-    offset = 0
     ls1 = None
     complete = None
     released = None
@@ -393,25 +385,21 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, fr
             pending[landing] = pending.get(landing, 0) + delta
 
     def slip(measured, late, cycle):
-        target = landing_window(measured)
-        if target <= count - 1:
-            moves.setdefault(target, []).append(1 if late else -1)
+        target = framing.slip_target(measured)
+        if framing.slip_accepted(target, config.num_data):
+            moves.append((target, late))
             packet.slips.append((cycle, late, target))
             framer.slip_cycles.add(cycle)
 
     for k in range(count):
         # Move this window and the later ones by the slips that target it
-        steps = moves.pop(k, [])
-        offset += sum(steps)
-        start = decision.start + k * period + offset
+        slipped = any(target == k for target, _ in moves)
+        start = framing.window_start(decision.start, k, period, framing.slip_offset(moves, k))
 
         # Issue once the last pair is present, spaced from the previous window and not after a slip
-        last_pair = (start + fft.FFT_N - 1) >> 1
-        issue = max(decision_cycle + 2, rot_cycle(last_pair) + 2)
-        if framer.last_issue is not None:
-            issue = max(issue, framer.last_issue + framer.last_period // 2)
-        while issue - 1 in framer.slip_cycles:
-            issue += 1
+        write_cycle = rot_cycle(framing.window_last_pair(start))
+        issue = framing.earliest_issue(decision_cycle, write_cycle, framer.last_issue, framer.last_period,
+                                       framer.slip_cycles)
         if start + fft.FFT_N > samples.shape[1]:
             break
         framer.last_issue = issue
@@ -428,9 +416,9 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, fr
         spectrum = fft.fft(window.real, window.imag, config.fft_shift)
         packet.exponent = spectrum.exponent
         packet.overflow.append(bool(spectrum.overflow.any()))
-        kind = "ls1" if k == 0 else "ls2" if k == 1 else "data"
-        tag = Window(kind=kind, index=max(0, k - 2), start=start, issue=issue, slip=bool(steps),
-                     version=int(version[0]), last=k == count - 1)
+        kind = framing.KIND_NAMES[framing.window_kind(k)]
+        tag = Window(kind=kind, index=framing.window_index(k), start=start, issue=issue, slip=slipped,
+                     version=int(version[0]), last=framing.window_last(k, config.num_data))
         packet.windows.append(tag)
         output = issue + WINDOW_LATENCY + fft.LATENCY
         ready = output + fft.LANE_N - 1 + SYMBOL_READY_LATENCY

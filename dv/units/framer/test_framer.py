@@ -8,7 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-import framer_model as fm
+from ck_model import framer
 
 NUM_ANT = 4
 ROT_DELAY = 12
@@ -34,7 +34,7 @@ class Builder:
     """Cycle-by-cycle stimulus for the harness."""
 
     def __init__(self, length):
-        self.inputs = [fm.Inputs() for _ in range(length)]
+        self.inputs = [framer.Inputs() for _ in range(length)]
         self.pair_cycle = {}
         self.packets = []
 
@@ -62,15 +62,15 @@ class Builder:
             if cycle >= len(self.inputs):
                 break
             if bit:
-                self.set(cycle, smp_valid=1, smp_pidx=pidx % fm.PIDX_MOD)
+                self.set(cycle, smp_valid=1, smp_pidx=pidx % framer.PIDX_MOD)
                 self.pair_cycle[pidx] = cycle
                 rot = cycle + rot_delay
                 if rot < len(self.inputs):
                     self.set(
                         rot,
                         rot_valid=1,
-                        rot_pidx=pidx % fm.PIDX_MOD,
-                        rot_ver=version_of_pair(pidx % fm.PIDX_MOD),
+                        rot_pidx=pidx % framer.PIDX_MOD,
+                        rot_ver=version_of_pair(pidx % framer.PIDX_MOD),
                     )
                 pidx += 1
 
@@ -89,14 +89,14 @@ class Builder:
             self.set(events["fall"], fall_valid=1)
         if decide:
             events["decision"] = self.sample_cycle(start + DEC_LAG) + ROT_DELAY
-            self.set(events["decision"], dec_valid=1, dec_ok=int(ok), dec_start=start % fm.SIDX_MOD)
+            self.set(events["decision"], dec_valid=1, dec_ok=int(ok), dec_start=start % framer.SIDX_MOD)
         self.packets.append((start, events))
         return events
 
     def slip(self, cycle, pkt, late, window):
         """Request a slip measured on window - 6, so that it moves window."""
         self.set(cycle, slip_valid=1, slip_pkt=pkt, slip_late=int(late),
-                 slip_win=(window - fm.SLIP_DISTANCE) % (1 << 11))
+                 slip_win=(window - framer.SLIP_DISTANCE) % (1 << 11))
 
     def words(self):
         for item in self.inputs:
@@ -140,7 +140,7 @@ def random_valid(length, seed, density=0.6):
 
 def packet_end(start, cp_long, num_data, slips=0, backoff=0):
     """First sample after the last data symbol's body, the testbench's back-off being 0."""
-    return start + backoff + 512 + (num_data + 1) * fm.period(cp_long) + slips
+    return start + backoff + 512 + (num_data + 1) * framer.period(cp_long) + slips
 
 
 def decode_sample(word):
@@ -186,7 +186,7 @@ class RtlResult:
         self.windows = []
         self.pkt_done = []
         self.slip_ack = []
-        self.strobes = {name: [] for name in fm.STROBES}
+        self.strobes = {name: [] for name in framer.STROBES}
         self.states = []
         self.cur_pkt = {}
         self.levels = {}
@@ -250,7 +250,7 @@ def compare(name, expected, actual):
                     failures.append(f"{where}: cycle {i} antenna {antenna} is unknown")
                     break
                 got = [decode_sample(word >> (24 * e)) for e in (0, 1)]
-                want = fm.expected_pair(model.start, i, antenna)
+                want = framer.expected_pair(model.start, i, antenna)
                 if got != want:
                     failures.append(f"{where}: cycle {i} antenna {antenna} holds {got}, expected {want}")
                     break
@@ -260,7 +260,7 @@ def compare(name, expected, actual):
         failures.append(f"pkt_done {actual.pkt_done}, expected {expected.pkt_done}")
     if expected.slip_ack != actual.slip_ack:
         failures.append(f"slip_ack {actual.slip_ack}, expected {expected.slip_ack}")
-    for strobe in fm.STROBES:
+    for strobe in framer.STROBES:
         if expected.strobes[strobe] != actual.strobes[strobe]:
             failures.append(
                 f"{strobe} at {actual.strobes[strobe]}, expected {expected.strobes[strobe]}"
@@ -293,7 +293,7 @@ async def run_scenario(dut, name, builder):
     await FallingEdge(dut.done)
 
     actual = RtlResult(parse_output(build_dir / "out.txt"))
-    expected = fm.Model(version_of_pair).run(builder.inputs)
+    expected = framer.Model(version_of_pair).run(builder.inputs)
     failures = compare(name, expected, actual)
     for failure in failures[:12]:
         log(f"{name}: FAIL {failure}")
@@ -346,7 +346,7 @@ def check_packet_windows(name, actual, start, cp_long, num_data, pkt=0, slips=No
     for k, window in enumerate(windows):
         offset += slips.get(k, 0)
         first = decode_sample(window["data"][0][0])[0]
-        want = (start + k * fm.period(cp_long) + offset) % fm.SIDX_MOD
+        want = (start + k * framer.period(cp_long) + offset) % framer.SIDX_MOD
         assert first == want, f"{name}: window {k} starts at {first}, expected {want}"
         kind = min(k, 2)
         assert window["tag"][1] == kind, f"{name}: window {k} kind {window['tag'][1]}"
@@ -411,7 +411,7 @@ async def test_slips(dut):
     length = 8000
     start, cp_long, num_data = 1800, 0, 12
     base = single_packet(length, start, cp_long, num_data, continuous(length))
-    plan = fm.Model(version_of_pair).run(base.inputs)
+    plan = framer.Model(version_of_pair).run(base.inputs)
     issue = plan.issue_cycles
     assert len(issue) == num_data + 2
 
@@ -447,9 +447,37 @@ async def test_slips(dut):
     builder.slip(issue[5] - 1, 0, False, 8)
     expected, actual = await run_scenario(dut, "slip before an issue", builder)
     check_packet_windows("slip before an issue", actual, start, cp_long, num_data, slips={8: -1})
-    assert actual.windows[5]["first"] == issue[5] + fm.ISSUE_TO_FIRST + 1, (
+    assert actual.windows[5]["first"] == issue[5] + framer.ISSUE_TO_FIRST + 1, (
         "slip before an issue: issue not held for a cycle"
     )
+
+
+@cocotb.test()
+async def test_slip_just_before_issue(dut):
+    """A slip for the next window, accepted two cycles before that window is due, keeps its issue cycle."""
+    await start_clock(dut)
+    length = 8000
+    start, cp_long, num_data = 1800, 0, 8
+    base = single_packet(length, start, cp_long, num_data, continuous(length))
+    plan = framer.Model(version_of_pair).run(base.inputs)
+    issue = plan.issue_cycles
+    target = 7
+    failures = []
+    for late in (False, True):
+        name = f"{'late' if late else 'early'} slip two cycles before its window"
+        builder = single_packet(length, start, cp_long, num_data, continuous(length))
+        builder.slip(issue[target] - 2, 0, late, target)
+        log(f"{name}: slip in cycle {issue[target] - 2}, window {target} due in cycle {issue[target]}")
+        try:
+            _, actual = await run_scenario(dut, name, builder)
+            check_packet_windows(name, actual, start, cp_long, num_data, slips={target: 1 if late else -1})
+            first = actual.windows[target]["first"]
+            assert first == issue[target] + framer.ISSUE_TO_FIRST, (
+                f"{name}: win_first at {first}, expected {issue[target] + framer.ISSUE_TO_FIRST}"
+            )
+        except AssertionError as error:
+            failures.append(str(error))
+    assert not failures, "; ".join(failures)
 
 
 @cocotb.test()
@@ -487,7 +515,7 @@ async def test_back_to_back(dut):
         builder.packet(second)
         return builder
 
-    plan = fm.Model(version_of_pair).run(build().inputs)
+    plan = framer.Model(version_of_pair).run(build().inputs)
     builder = build()
     # Late slip for the first packet while the second one is in acquisition
     builder.slip(plan.issue_cycles[5] + 50, 0, True, 6)
@@ -507,7 +535,7 @@ async def test_reset_mid_packet(dut):
     length = 11000
     start, cp_long, num_data = 1800, 0, 4
     base = single_packet(length, start, cp_long, num_data, continuous(length))
-    plan = fm.Model(version_of_pair).run(base.inputs)
+    plan = framer.Model(version_of_pair).run(base.inputs)
     reset_at = plan.issue_cycles[3] + 120
 
     builder = new_builder(length)
@@ -540,7 +568,7 @@ async def test_enable_clear(dut):
     builder.stream(4, continuous(length))
     start = 1800
     events = builder.packet(start)
-    base = fm.Model(version_of_pair).run(builder.inputs)
+    base = framer.Model(version_of_pair).run(builder.inputs)
     clear_run = base.issue_cycles[2] + 40
     builder.fill(clear_run, clear_run + 5, enable=0)
 
@@ -586,7 +614,7 @@ async def test_enable_clear(dut):
 
     # Abort in the cycle in which a window would be issued
     builder = single_packet(6000, start, 0, 4, continuous(6000))
-    plan = fm.Model(version_of_pair).run(builder.inputs)
+    plan = framer.Model(version_of_pair).run(builder.inputs)
     builder.fill(plan.issue_cycles[3] - 1, plan.issue_cycles[3] + 2, enable=0)
     expected, actual = await run_scenario(dut, "abort at an issue", builder)
     assert len(actual.windows) == 3, f"abort at an issue: {len(actual.windows)} windows"
@@ -610,7 +638,7 @@ async def test_false_trigger_and_release(dut):
         builder.packet(start)
         return builder
 
-    plan = fm.Model(version_of_pair).run(build().inputs)
+    plan = framer.Model(version_of_pair).run(build().inputs)
     builder = build()
     builder.slip(plan.issue_cycles[2] + 20, 0, True, 6)
     expected, actual = await run_scenario(dut, "false trigger and release", builder)
@@ -668,16 +696,16 @@ async def test_random_packets(dut):
             builder.context(events["freeze"] + 1, next_cp, next_n, ant_mask=rng.randrange(1, 16))
 
     # Request slips inside each packet's window, past its last one and for the other bit
-    plan = fm.Model(version_of_pair).run(builder.inputs)
+    plan = framer.Model(version_of_pair).run(builder.inputs)
     first = 0
     for number, (start, cp_long, num_data) in enumerate(plans):
         issue = plan.issue_cycles[first:first + num_data + 2]
         first += num_data + 2
         bit = number % 2
-        if num_data + 2 > fm.SLIP_DISTANCE:
-            measured = rng.randrange(num_data + 2 - fm.SLIP_DISTANCE)
+        if num_data + 2 > framer.SLIP_DISTANCE:
+            measured = rng.randrange(num_data + 2 - framer.SLIP_DISTANCE)
             cycle = rng.randrange(issue[measured] + 1, issue[measured + 4])
-            builder.slip(cycle, bit, rng.randrange(2), measured + fm.SLIP_DISTANCE)
+            builder.slip(cycle, bit, rng.randrange(2), measured + framer.SLIP_DISTANCE)
         if rng.randrange(2):
             builder.slip(issue[-1] - 5, bit, rng.randrange(2), num_data + 2)
         if rng.randrange(2):
@@ -685,6 +713,6 @@ async def test_random_packets(dut):
     expected, actual = await run_scenario(dut, "random packets", builder)
     total = sum(num_data + 2 for _, _, num_data in plans)
     assert len(actual.windows) == total, f"random packets: {len(actual.windows)} windows of {total}"
-    bits = [window["tag"][0] for window in actual.windows if window["tag"][1] == fm.KIND_LS1]
+    bits = [window["tag"][0] for window in actual.windows if window["tag"][1] == framer.KIND_LS1]
     assert bits == [number % 2 for number in range(len(plans))], f"random packets: packet bits {bits}"
     log(f"random packets: {len(plans)} packets, {len(actual.slip_ack)} slips accepted")
