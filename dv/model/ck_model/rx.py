@@ -29,8 +29,8 @@ CH_RD_LATENCY = 2
 EQUALIZE_LATENCY = 25
 
 # Rules counted in samples, so that input gaps change no result
-ORIGIN_PAIRS = 45
-LANDING_WINDOWS = 6
+ORIGIN_PAIRS = derotate.ORIGIN_PAIRS
+LANDING_WINDOWS = derotate.LAND_DISTANCE
 PIDX_W = 15
 CHEST_WINDOW = 1
 
@@ -50,9 +50,7 @@ def pair_difference(later, earlier):
     return (later - earlier + half) % (1 << PIDX_W) - half
 
 
-def acquisition_origin(acc_end):
-    """Pair from which the derotator turns the packet: a fixed distance after the accumulation end."""
-    return (acc_end >> 1) + ORIGIN_PAIRS
+acquisition_origin = derotate.acquisition_origin
 
 
 def opening_late(fall, plateau_hold, theta_s):
@@ -62,9 +60,7 @@ def opening_late(fall, plateau_hold, theta_s):
     return pair_difference(fall_pair, open_pair) > 0
 
 
-def landing_window(measured):
-    """Window at which a correction or a slip measured on a window takes effect."""
-    return measured + LANDING_WINDOWS
+landing_window = derotate.landing_window
 
 
 @dataclass
@@ -378,7 +374,7 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, fr
     # Accept a correction or slip measured on a window when it lands inside the packet
     def land(measured, delta, cycle):
         landing = landing_window(measured)
-        accepted = landing <= count - 1
+        accepted = derotate.lands_inside(landing, config.num_data)
         packet.corrections.append(Correction(cycle=cycle, measured=measured, landing=landing, delta=delta,
                                              accepted=accepted))
         if accepted:

@@ -7,7 +7,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge, Timer
 
-import derotate_model as model
+from ck_model import derotate
 
 NUM_ANT = int(os.environ.get("CK_NUM_ANT", "1"))
 PAIR_W = 48
@@ -30,7 +30,7 @@ class Stream:
 
     def idle(self, count, valid_rate=0.0, full_scale=False):
         for _ in range(count):
-            cycle = model.Cycle()
+            cycle = derotate.Cycle()
             if self.rng.random() < valid_rate:
                 cycle.smp_valid = True
                 cycle.pidx = self.pidx
@@ -141,14 +141,14 @@ async def run_stream(dut, name, stream):
 
 
 def check_against_model(dut, name, stream, rtl_pairs):
-    result = model.run(stream.cycles, stream.contexts)
-    expected = model.expected_output(result)
+    result = derotate.control(stream.cycles, stream.contexts)
+    expected = derotate.control_output(result)
     assert len(rtl_pairs) == len(result.pairs), (
         f"{name}: {len(rtl_pairs)} pairs out, {len(result.pairs)} expected")
     for index, (got, pair, data) in enumerate(zip(rtl_pairs, result.pairs, expected)):
         cycle, pidx, rtl_data, ver = got
-        assert cycle == pair.cycle + model.LATENCY, (
-            f"{name}: pair {pidx} left in cycle {cycle}, expected {pair.cycle + model.LATENCY}")
+        assert cycle == pair.cycle + derotate.LATENCY, (
+            f"{name}: pair {pidx} left in cycle {cycle}, expected {pair.cycle + derotate.LATENCY}")
         assert pidx == pair.pidx, f"{name}: pair {index} has index {pidx}, expected {pair.pidx}"
         assert ver == pair.ver, f"{name}: pair {pidx} version {ver}, expected {pair.ver}"
         assert np.array_equal(rtl_data, data), (
@@ -212,14 +212,14 @@ def correct(cycle, port, pkt, delta, window):
     valid[port] = True
     pkts[port] = pkt
     deltas[port] = delta
-    wins[port] = window - model.LAND_DISTANCE
+    wins[port] = window - derotate.LAND_DISTANCE
     cycle.corr_valid, cycle.corr_pkt, cycle.corr_delta, cycle.corr_win = (
         tuple(valid), tuple(pkts), tuple(deltas), tuple(wins))
 
 
 def lead_in(stream):
     """Enough valid pairs for the acquisition's pair to lie in the stream."""
-    stream.idle(model.ACQ_LATENCY + 4, valid_rate=1.0)
+    stream.idle(derotate.ACQ_LATENCY + 4, valid_rate=1.0)
 
 
 @cocotb.test()
@@ -376,7 +376,7 @@ async def drain_with_input_stopped(dut):
     check_float(dut, "drain", result, rtl_pairs)
     sent = sum(c.smp_valid for c in stream.cycles)
     assert len(rtl_pairs) == sent, f"drain: {len(rtl_pairs)} of {sent} pairs left"
-    assert rtl_pairs[-1][0] == last_cycle + model.LATENCY, "drain: last pair late"
+    assert rtl_pairs[-1][0] == last_cycle + derotate.LATENCY, "drain: last pair late"
 
 
 def cycle_of_sample(stream, sidx):
@@ -407,7 +407,7 @@ async def corrections_at_the_settling_limit(dut):
 
     # Place corrections exactly the settling cycles before their windows
     for k in (6, 9, 11, 15):
-        at = cycle_of_sample(stream, grid[k]) - model.SETTLE
+        at = cycle_of_sample(stream, grid[k]) - derotate.SETTLE
         correct(stream.cycles[at], 0, 0, 10_000 * k, k)
 
     rtl_pairs = await run_stream(dut, "settling limit", stream)
@@ -508,8 +508,8 @@ def gap_stream(seed, gap_rate, count=5200):
     marks = {}
     cycle = 0
     while index < count:
-        item = model.Cycle(data=np.zeros((NUM_ANT, 2), complex))
-        if not gaps[cycle] or cycle < model.ACQ_LATENCY:
+        item = derotate.Cycle(data=np.zeros((NUM_ANT, 2), complex))
+        if not gaps[cycle] or cycle < derotate.ACQ_LATENCY:
             item.smp_valid = True
             item.pidx = index
             item.data = data[index]
@@ -521,11 +521,11 @@ def gap_stream(seed, gap_rate, count=5200):
 
     # Present each event 44 cycles after its pair, the detector's latency
     for pair, fields in events.items():
-        at = marks[pair] + model.ACQ_LATENCY
+        at = marks[pair] + derotate.ACQ_LATENCY
         target = stream.cycles[at]
         for name, value in fields.items():
             if name == "corr":
-                correct(target, value[0], value[1], value[2], value[3] + model.LAND_DISTANCE)
+                correct(target, value[0], value[1], value[2], value[3] + derotate.LAND_DISTANCE)
             elif name == "slip":
                 target.slip_valid = True
                 target.slip_pkt, target.slip_late, target.slip_win = value
@@ -578,18 +578,18 @@ async def reset_in_traffic(dut):
     rtl_pairs = await run_stream(dut, "reset", stream)
 
     # Expect the first part up to the reset, then the second part from a fresh start
-    before = model.run(stream.cycles[:split], stream.contexts)
-    after = model.run(stream.cycles[split + 3:], stream.contexts)
-    kept = [p for p in before.pairs if p.cycle + model.LATENCY < split]
+    before = derotate.control(stream.cycles[:split], stream.contexts)
+    after = derotate.control(stream.cycles[split + 3:], stream.contexts)
+    kept = [p for p in before.pairs if p.cycle + derotate.LATENCY < split]
     for pair in after.pairs:
         pair.cycle += split + 3
     expected_pairs = kept + after.pairs
     before.pairs = kept
-    expected = model.expected_output(before) + model.expected_output(after)
+    expected = derotate.control_output(before) + derotate.control_output(after)
     assert len(rtl_pairs) == len(expected_pairs), (
         f"reset: {len(rtl_pairs)} pairs out, {len(expected_pairs)} expected")
     for got, pair, data in zip(rtl_pairs, expected_pairs, expected):
-        assert got[0] == pair.cycle + model.LATENCY, f"reset: pair {pair.pidx} left in cycle {got[0]}"
+        assert got[0] == pair.cycle + derotate.LATENCY, f"reset: pair {pair.pidx} left in cycle {got[0]}"
         assert got[1] == pair.pidx and got[3] == pair.ver, f"reset: pair {pair.pidx} tag differs"
         assert np.array_equal(got[2], data), f"reset: pair {pair.pidx} data differs"
     first_after = after.pairs[0]
