@@ -235,3 +235,19 @@ def test_back_to_back_packets_use_their_own_contexts():
     assert tags == [(0, 0, 0), (0, 1, 0), (0, 2, 0), (0, 2, 1), (1, 0, 0), (1, 1, 0), (1, 2, 1)]
     assert [w.start for w in result.windows[4:]] == [second + k * 640 for k in range(3)]
     assert result.strobes["rearm"][0] < freeze
+
+
+@pytest.mark.parametrize("lead,late,shift", [(1, True, 0), (2, True, 1), (2, False, 0), (3, False, 0)])
+def test_slip_answered_as_the_final_bound_passes(lead, late, shift):
+    num_data, start = 4, 1800
+    stimulus = Stimulus(7000, num_data)
+    stimulus.packet(start)
+    plan = stimulus.run()
+    final = plan.strobes["rearm"][0] - 1
+    assert plan.issue_cycles[-1] > final
+    stimulus.slip(final - lead, late, num_data + 1)
+    result = stimulus.run()
+    print(f"final bound passed in cycle {final}, slip in cycle {final - lead}, rearm {result.strobes['rearm']}")
+    assert result.slip_ack == [(final - lead + 1, 0, int(late), num_data + 1)]
+    assert result.strobes["rearm"] == [final + 1 + shift]
+    assert result.windows[-1].start == start + (num_data + 1) * 576 + (1 if late else -1)

@@ -481,6 +481,36 @@ async def test_slip_just_before_issue(dut):
 
 
 @cocotb.test()
+async def test_slip_at_the_packet_end(dut):
+    """A slip answered as the final bound passes is left out of the packet end, one answered a cycle earlier counts."""
+    await start_clock(dut)
+    length = 7000
+    start, cp_long, num_data = 1800, 0, 4
+    base = single_packet(length, start, cp_long, num_data, continuous(length))
+    plan = framer.Model(version_of_pair).run(base.inputs)
+    end = packet_end(start, cp_long, num_data)
+    final = base.sample_cycle(end - 1) + 1
+    assert plan.strobes["rearm"] == [final + 1] and plan.issue_cycles[-1] > final
+    failures = []
+    for lead, late in ((1, True), (2, True), (2, False)):
+        name = f"{'late' if late else 'early'} slip answered {lead - 1} cycles before the final bound"
+        counted = 1 if late else -1
+        if lead == 1:
+            counted = 0
+        want = base.sample_cycle(end + counted - 1) + 2
+        builder = single_packet(length, start, cp_long, num_data, continuous(length))
+        builder.slip(final - lead, 0, late, num_data + 1)
+        log(f"{name}: slip in cycle {final - lead}, rearm expected in cycle {want}")
+        try:
+            _, actual = await run_scenario(dut, name, builder)
+            check_packet_windows(name, actual, start, cp_long, num_data, slips={num_data + 1: 1 if late else -1})
+            assert actual.strobes["rearm"] == [want], f"{name}: rearm at {actual.strobes['rearm']}, expected {want}"
+        except AssertionError as error:
+            failures.append(str(error))
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
 async def test_sync_failure(dut):
     """A failed decision discards the packet and the next one is received."""
     await start_clock(dut)
