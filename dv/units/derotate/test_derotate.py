@@ -485,6 +485,79 @@ async def slips_move_the_grid(dut):
     assert len(result.slips) == 4, f"slips: {len(result.slips)} taken, expected 4"
 
 
+@cocotb.test()
+async def slip_and_correction_on_one_window(dut):
+    """A slip and a correction for the same window put the step at the moved window start, on odd and even samples."""
+    stream = Stream(18, contexts=[(0, 14), (0, 14)])
+    lead_in(stream)
+    stream.idle(1, valid_rate=1.0)
+    stream.last().acq_valid = True
+    stream.last().acq_incr = 9_000_000
+    stream.idle(200, valid_rate=0.9)
+    start = (stream.next_sidx - 200) | 1
+    stream.idle(1, valid_rate=0.9)
+    stream.last().plan_valid = True
+    stream.last().plan_start = start
+    stream.last().plan_pkt = 0
+    slips = [(7, True), (10, False)]
+    grid = boundaries_of(start, 576, 14, slips)
+    while stream.next_sidx < grid[-1] + 100:
+        stream.idle(1, valid_rate=0.9)
+    stream.idle(40)
+
+    # Present each slip 60 cycles and its correction 57 cycles before the window
+    for (window, late), delta in zip(slips, (45_000, -65_000)):
+        at = cycle_of_sample(stream, boundaries_of(start, 576, 14)[window]) - 60
+        stream.cycles[at].slip_valid = True
+        stream.cycles[at].slip_pkt = 0
+        stream.cycles[at].slip_late = late
+        stream.cycles[at].slip_win = window
+        correct(stream.cycles[at + 3], 0, 0, delta, window)
+
+    rtl_pairs = await run_stream(dut, "slip and correction", stream)
+    result = check_against_model(dut, "slip and correction", stream, rtl_pairs)
+    check_float(dut, "slip and correction", result, rtl_pairs, set(grid))
+    applied = [sidx for sidx, _, _ in result.applied]
+    dut._log.info("slip and correction: applied at %s", applied)
+    assert applied == [grid[7], grid[10]], f"slip and correction: applied at {applied}"
+    assert grid[7] % 2 == 0 and grid[10] % 2 == 1
+
+
+@cocotb.test()
+async def version_wraps_after_sixteen_landings(dut):
+    """Seventeen landings in one packet take the version through zero and on to one."""
+    num_data = 24
+    stream = Stream(19, contexts=[(0, num_data), (0, num_data)])
+    lead_in(stream)
+    stream.idle(1, valid_rate=1.0)
+    stream.last().acq_valid = True
+    stream.last().acq_incr = 1_000_000
+    stream.idle(200, valid_rate=0.95)
+    start = stream.next_sidx - 100
+    stream.idle(1, valid_rate=0.95)
+    stream.last().plan_valid = True
+    stream.last().plan_start = start
+    stream.last().plan_pkt = 0
+    grid = boundaries_of(start, 576, num_data)
+    while stream.next_sidx < grid[-1] + 100:
+        stream.idle(1, valid_rate=0.95)
+    stream.idle(40)
+
+    # Land one correction at each window from 6 on
+    landings = list(range(6, 23))
+    for k in landings:
+        correct(stream.cycles[cycle_of_sample(stream, grid[k]) - 20], k % 2, 0, 1_000 * k, k)
+
+    rtl_pairs = await run_stream(dut, "version wrap", stream)
+    result = check_against_model(dut, "version wrap", stream, rtl_pairs)
+    check_float(dut, "version wrap", result, rtl_pairs, set(grid))
+    versions = [version for _, _, version in result.applied]
+    dut._log.info("version wrap: versions %s", versions)
+    assert [sidx for sidx, _, _ in result.applied] == [grid[k] for k in landings]
+    assert versions == [(n + 1) % 16 for n in range(len(landings))]
+    assert rtl_pairs[-1][3] == (1, 1), f"version wrap: last pair version {rtl_pairs[-1][3]}"
+
+
 def gap_stream(seed, gap_rate, count=5200):
     """One packet's pairs and events, spread over cycles by a gap pattern.
 
