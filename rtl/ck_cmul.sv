@@ -1,6 +1,8 @@
 // Pipelined complex multiplier
 
-module ck_cmul #(
+module ck_cmul
+  import ck_arith_pkg::*;
+#(
     parameter int unsigned A_W = 16,
     parameter int unsigned B_W = 16
 ) (
@@ -21,6 +23,8 @@ module ck_cmul #(
   logic signed [PROD_W-1:0] re_im;
   logic signed [PROD_W-1:0] im_re;
   logic [1:0] conj_q;
+  logic [PROD_W:0] sum_re;
+  logic [PROD_W:0] sum_im;
 
   // Multiply the four cross terms
   ck_mul #(
@@ -69,15 +73,27 @@ module ck_cmul #(
   end
 
   // Combine the products
-  // The conjugate flips the sign of both terms that hold b_im.
+  // The conjugate flips the sign of both terms that hold b_im. A difference
+  // adds the inverted term with a carry in, so that no mux follows the add.
+  always_comb begin
+    logic [ADD_MAX_W-1:0] im_im_wide;
+    logic [ADD_MAX_W-1:0] re_im_wide;
+    im_im_wide = ADD_MAX_W'(im_im);
+    re_im_wide = ADD_MAX_W'(re_im);
+    sum_re = (PROD_W + 1)
+        '(fast_add(ADD_MAX_W'(re_re), conj_q[1] ? im_im_wide : ~im_im_wide, !conj_q[1]));
+    sum_im = (PROD_W + 1)
+        '(fast_add(ADD_MAX_W'(im_re), conj_q[1] ? ~re_im_wide : re_im_wide, conj_q[1]));
+  end
+
   always_ff @(posedge clk) begin
-    if (conj_q[1]) begin
-      p_re <= re_re + im_im;
-      p_im <= im_re - re_im;
-    end else begin
-      p_re <= re_re - im_im;
-      p_im <= im_re + re_im;
-    end
+    p_re <= $signed(sum_re);
+    p_im <= $signed(sum_im);
+  end
+
+  // Parameter checks
+  if (PROD_W + 1 > ADD_MAX_W) begin : g_product_check
+    $error("ck_cmul: the product is wider than the shared adder");
   end
 
 endmodule

@@ -2,6 +2,7 @@
 
 module ck_cordic_vec
   import ck_pkg::*;
+  import ck_arith_pkg::*;
 #(
     parameter int unsigned IN_W = 16,
     parameter int unsigned ITER = 16
@@ -44,43 +45,28 @@ module ck_cordic_vec
   };
 
   localparam logic [Z_W-1:0] QUARTER_TURN = Z_W'(1) << (Z_W - 2);
-  localparam int unsigned XY_LOW_W = XY_W / 2;
-  localparam int unsigned Z_LOW_W = Z_W / 2;
 
-  // Add or subtract with a carry-select upper half
-  // Synthesis maps plain adders to ripple chains, which do not fit a stage
-  // behind the fanout of the sign, so the upper half is added for both carries.
+  // Add or subtract through the shared prefix adder
   function automatic logic signed [XY_W-1:0] add_xy(
       input logic signed [XY_W-1:0] a, input logic signed [XY_W-1:0] b, input logic subtract);
-    logic [XY_W-1:0] operand;
-    logic [XY_LOW_W:0] low;
-    logic [XY_W-XY_LOW_W-1:0] high_carry;
-    logic [XY_W-XY_LOW_W-1:0] high_plain;
-    operand = subtract ? ~$unsigned(b) : $unsigned(b);
-    low = {1'b0, a[XY_LOW_W-1:0]} + {1'b0, operand[XY_LOW_W-1:0]} + (XY_LOW_W + 1)'(subtract);
-    high_plain = a[XY_W-1:XY_LOW_W] + operand[XY_W-1:XY_LOW_W];
-    high_carry = a[XY_W-1:XY_LOW_W] + operand[XY_W-1:XY_LOW_W] + 1'b1;
-    return $signed({low[XY_LOW_W] ? high_carry : high_plain, low[XY_LOW_W-1:0]});
+    logic [ADD_MAX_W-1:0] operand;
+    operand = ADD_MAX_W'(b);
+    return $signed(XY_W'(fast_add(ADD_MAX_W'(a), subtract ? ~operand : operand, subtract)));
   endfunction
 
   function automatic logic [Z_W-1:0] add_z(input logic [Z_W-1:0] a, input logic [Z_W-1:0] b,
                                            input logic subtract);
-    logic [Z_W-1:0] operand;
-    logic [Z_LOW_W:0] low;
-    logic [Z_W-Z_LOW_W-1:0] high_carry;
-    logic [Z_W-Z_LOW_W-1:0] high_plain;
-    operand = subtract ? ~b : b;
-    low = {1'b0, a[Z_LOW_W-1:0]} + {1'b0, operand[Z_LOW_W-1:0]} + (Z_LOW_W + 1)'(subtract);
-    high_plain = a[Z_W-1:Z_LOW_W] + operand[Z_W-1:Z_LOW_W];
-    high_carry = a[Z_W-1:Z_LOW_W] + operand[Z_W-1:Z_LOW_W] + 1'b1;
-    return {low[Z_LOW_W] ? high_carry : high_plain, low[Z_LOW_W-1:0]};
+    logic [ADD_MAX_W-1:0] operand;
+    operand = ADD_MAX_W'(b);
+    return Z_W'(fast_add(ADD_MAX_W'(a), subtract ? ~operand : operand, subtract));
   endfunction
 
   logic signed [XY_W-1:0] x[ITER+1];
   logic signed [XY_W-1:0] y[ITER+1];
   logic [Z_W-1:0] z[ITER+1];
-  logic y_negative[ITER+1];
-  logic y_positive[ITER+1];
+  (* keep *) logic x_subtract[ITER+1];
+  (* keep *) logic y_subtract[ITER+1];
+  (* keep *) logic z_subtract[ITER+1];
   logic signed [XY_W-1:0] in_x_wide;
   logic signed [XY_W-1:0] in_y_wide;
   logic signed [XY_W-1:0] x_start;
@@ -107,16 +93,17 @@ module ck_cordic_vec
     end
   end
 
-  // Keep the sign of y in both polarities
-  // The x update reads one register and the y and z updates the other, which
-  // halves the fanout of the sign ahead of the carry chains. Equal registers
-  // would be merged by synthesis, complementary ones are kept.
+  // Keep one copy of the sign of y for each update
+  // Each copy drives one word of operand inversions, which keeps the sign's
+  // fanout off the carry network. The copies carry keep attributes because
+  // synthesis would otherwise merge the equal ones with the sign bit of y.
   always_ff @(posedge clk) begin
     x[0] <= x_start;
     y[0] <= y_start;
     z[0] <= z_start;
-    y_negative[0] <= y_start[XY_W-1];
-    y_positive[0] <= !y_start[XY_W-1];
+    x_subtract[0] <= y_start[XY_W-1];
+    y_subtract[0] <= !y_start[XY_W-1];
+    z_subtract[0] <= y_start[XY_W-1];
   end
 
   // Rotate toward the x axis, one iteration per stage
@@ -125,16 +112,17 @@ module ck_cordic_vec
     logic signed [XY_W-1:0] y_next;
     logic [Z_W-1:0] z_next;
 
-    assign x_next = add_xy(x[i], y[i] >>> i, y_negative[i]);
-    assign y_next = add_xy(y[i], x[i] >>> i, y_positive[i]);
-    assign z_next = add_z(z[i], ATAN_TABLE[i], !y_positive[i]);
+    assign x_next = add_xy(x[i], y[i] >>> i, x_subtract[i]);
+    assign y_next = add_xy(y[i], x[i] >>> i, y_subtract[i]);
+    assign z_next = add_z(z[i], ATAN_TABLE[i], z_subtract[i]);
 
     always_ff @(posedge clk) begin
       x[i+1] <= x_next;
       y[i+1] <= y_next;
       z[i+1] <= z_next;
-      y_negative[i+1] <= y_next[XY_W-1];
-      y_positive[i+1] <= !y_next[XY_W-1];
+      x_subtract[i+1] <= y_next[XY_W-1];
+      y_subtract[i+1] <= !y_next[XY_W-1];
+      z_subtract[i+1] <= y_next[XY_W-1];
     end
   end
 

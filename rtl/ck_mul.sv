@@ -1,6 +1,8 @@
 // Pipelined signed multiplier
 
-module ck_mul #(
+module ck_mul
+  import ck_arith_pkg::*;
+#(
     parameter int unsigned A_W = 16,
     parameter int unsigned B_W = 16
 ) (
@@ -115,12 +117,16 @@ module ck_mul #(
 
   // Add the pair
   always_ff @(posedge clk) begin
-    p <= $signed(sum_q + carry_q);
+    p <= $signed(P_W'(fast_add(ADD_MAX_W'(sum_q), ADD_MAX_W'(carry_q), 1'b0)));
   end
 
   // Parameter checks
   if (A_W < 2 || B_W < 2) begin : g_width_check
     $error("ck_mul: operands need at least two bits");
+  end
+
+  if (P_W > ADD_MAX_W) begin : g_product_check
+    $error("ck_mul: the product is wider than the shared adder");
   end
 
 endmodule

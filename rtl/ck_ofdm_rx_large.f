@@ -1,5 +1,6 @@
 +define+CK_NUM_ANT=4
 rtl/ck_pkg.sv
+rtl/ck_arith_pkg.sv
 rtl/ck_detect_pkg.sv
 rtl/ck_mul.sv
 rtl/ck_cmul.sv

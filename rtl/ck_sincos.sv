@@ -36,7 +36,8 @@ module ck_sincos
   logic [POINT_W-1:0] cos_base_q;
   logic signed [DIFF_W-1:0] sin_diff_q;
   logic signed [DIFF_W-1:0] cos_diff_q;
-  logic [FRAC_W-1:0] frac_q;
+  (* keep *) logic [FRAC_W-1:0] sin_frac_q;
+  (* keep *) logic [FRAC_W-1:0] cos_frac_q;
   quadrant_e quadrant_q1;
 
   logic [POINT_W-1:0] sin_base_q2;
@@ -71,20 +72,24 @@ module ck_sincos
   );
 
   always_ff @(posedge clk) begin
-    sin_base_q <= sin_lo;
-    sin_diff_q <= $signed(DIFF_W'(sin_hi - sin_lo));
-    cos_base_q <= cos_hi;
-    cos_diff_q <= $signed(DIFF_W'(cos_lo - cos_hi));
-    frac_q <= frac;
+    sin_base_q  <= sin_lo;
+    sin_diff_q  <= $signed(DIFF_W'(sin_hi - sin_lo));
+    cos_base_q  <= cos_hi;
+    cos_diff_q  <= $signed(DIFF_W'(cos_lo - cos_hi));
+    sin_frac_q  <= frac;
+    cos_frac_q  <= frac;
     quadrant_q1 <= quadrant_e'(in_phase[ANGLE_W-1-:2]);
   end
 
   // Scale the step by the fraction
+  // Each product reads its own copy of the fraction, which halves the fanout
+  // ahead of the partial products. The keep attributes stop synthesis from
+  // merging the two equal registers.
   always_ff @(posedge clk) begin
     sin_base_q2 <= sin_base_q;
     cos_base_q2 <= cos_base_q;
-    sin_prod_q  <= PROD_W'(sin_diff_q) * $signed(PROD_W'(frac_q));
-    cos_prod_q  <= PROD_W'(cos_diff_q) * $signed(PROD_W'(frac_q));
+    sin_prod_q  <= PROD_W'(sin_diff_q) * $signed(PROD_W'(sin_frac_q));
+    cos_prod_q  <= PROD_W'(cos_diff_q) * $signed(PROD_W'(cos_frac_q));
     quadrant_q2 <= quadrant_q1;
   end
 

@@ -64,9 +64,10 @@ all rows to a sum and carry pair with a tree of 3:2 compressors. Each row is
 ``a`` gated by one bit of ``b``, with its sign bit inverted so that every row
 is non-negative, and the row of the sign bit of ``b`` is subtracted by
 inverting its other bits. One constant row takes back the offsets. The second
-stage adds the pair in one ``A_W + B_W``-bit adder. Synthesis builds it as a
-ripple chain, which meets 575 MHz at the slow corner up to 32 bits (16 x 16
-leaves 36 ps), so keep products to 32 bits.
+stage adds the pair in one ``A_W + B_W``-bit parallel-prefix adder, whose
+carries are written out in the RTL so that its depth grows with the log of the
+width. Synthesis would build a plain sum as a ripple chain, and at 32 bits
+that missed 575 MHz at the slow corner. Products may be up to 64 bits wide.
 
 Complex multiplier
 ------------------
@@ -102,7 +103,8 @@ The results are exact:
 * ``conj_b`` = 1: ``p_re = a_re b_re + a_im b_im`` and ``p_im = a_im b_re - a_re b_im``.
 
 Four ``ck_mul`` instances form the cross products in stages 1 and 2, and
-stage 3 adds or subtracts them.
+stage 3 adds or subtracts them in a parallel-prefix adder. A difference adds
+the inverted product with a carry in.
 
 Vectoring CORDIC
 ----------------

@@ -1,5 +1,6 @@
 -f dv/lib/macros.f
 rtl/ck_pkg.sv
+rtl/ck_arith_pkg.sv
 rtl/ck_mul.sv
 rtl/ck_cmul.sv
 rtl/ck_cordic_vec.sv

@@ -1,4 +1,5 @@
 rtl/ck_pkg.sv
+rtl/ck_arith_pkg.sv
 rtl/ck_mul.sv
 rtl/ck_cmul.sv
 rtl/ck_cordic_vec.sv
