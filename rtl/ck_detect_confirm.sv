@@ -3,6 +3,7 @@
 module ck_detect_confirm
   import ck_pkg::*;
   import ck_detect_pkg::*;
+  import ck_arith_pkg::*;
 #(
     parameter ck_cfg_t CFG = CK_CFG_BUILD
 ) (
@@ -66,6 +67,7 @@ module ck_detect_confirm
 
   // Threshold
   ck_short_coef_t coef_q;
+  (* keep *) ck_short_coef_t part_coef_q[NUM_ANT][2][2];
   logic [2:0] negatives_q[2][2][GROUPS_A];
   logic [COUNT_GROUP:0] count_part_q[COUNT_GROUPS];
   logic [COUNT_W-1:0] count_q;
@@ -89,27 +91,46 @@ module ck_detect_confirm
     return (code[1] ^ flip) ? ~magnitude : magnitude;
   endfunction
 
-  // Sum the four inverted products of two taps
+  // Sum the four inverted products of two taps and their negation count
   // The real part is q.re x.re + q.im x.im and the imaginary part q.re x.im - q.im x.re.
+  // The five rows are compressed three into two before one prefix add,
+  // because the plain sum behind the wide coefficient fanout misses the clock.
   function automatic logic signed [PART_A_W-1:0] group(
       input logic [1:0][COEF_CODE_W-1:0] first_code, input logic [1:0][COEF_CODE_W-1:0] second_code,
       input ck_sample_t first, input ck_sample_t second, input det_triple_t first_triple,
-      input det_triple_t second_triple, input logic imaginary);
+      input det_triple_t second_triple, input logic imaginary, input logic [2:0] count);
+    logic [3:0][PART_A_W-1:0] rows;
+    logic [PART_A_W-1:0] sum_first;
+    logic [PART_A_W-1:0] carry_first;
+    logic [PART_A_W-1:0] sum_second;
+    logic [PART_A_W-1:0] carry_second;
+    logic [PART_A_W-1:0] sum_third;
+    logic [PART_A_W-1:0] carry_third;
+
+    // Select the four terms
     if (imaginary) begin
-      return PART_A_W'(term(first_code[0], first.im, first_triple.im, 1'b0)) +
-          PART_A_W'(term(first_code[1], first.re, first_triple.re, 1'b1)) +
-          PART_A_W'(term(second_code[0], second.im, second_triple.im, 1'b0)) +
-          PART_A_W'(term(second_code[1], second.re, second_triple.re, 1'b1));
+      rows[0] = PART_A_W'(term(first_code[0], first.im, first_triple.im, 1'b0));
+      rows[1] = PART_A_W'(term(first_code[1], first.re, first_triple.re, 1'b1));
+      rows[2] = PART_A_W'(term(second_code[0], second.im, second_triple.im, 1'b0));
+      rows[3] = PART_A_W'(term(second_code[1], second.re, second_triple.re, 1'b1));
+    end else begin
+      rows[0] = PART_A_W'(term(first_code[0], first.re, first_triple.re, 1'b0));
+      rows[1] = PART_A_W'(term(first_code[1], first.im, first_triple.im, 1'b0));
+      rows[2] = PART_A_W'(term(second_code[0], second.re, second_triple.re, 1'b0));
+      rows[3] = PART_A_W'(term(second_code[1], second.im, second_triple.im, 1'b0));
     end
-    return PART_A_W'(term(
-        first_code[0], first.re, first_triple.re, 1'b0
-    )) + PART_A_W'(term(
-        first_code[1], first.im, first_triple.im, 1'b0
-    )) + PART_A_W'(term(
-        second_code[0], second.re, second_triple.re, 1'b0
-    )) + PART_A_W'(term(
-        second_code[1], second.im, second_triple.im, 1'b0
-    ));
+
+    // Compress the rows and the count
+    sum_first = rows[0] ^ rows[1] ^ rows[2];
+    carry_first = ((rows[0] & rows[1]) | (rows[0] & rows[2]) | (rows[1] & rows[2])) << 1;
+    sum_second = sum_first ^ carry_first ^ rows[3];
+    carry_second = ((sum_first & carry_first) | (sum_first & rows[3]) | (carry_first & rows[3])) << 1;
+    sum_third = sum_second ^ carry_second ^ PART_A_W'(count);
+    carry_third = ((sum_second & carry_second) | (sum_second & PART_A_W'(count))
+        | (carry_second & PART_A_W'(count))) << 1;
+
+    // Add the last pair
+    return $signed(PART_A_W'(fast_add(ADD_MAX_W'(sum_third), ADD_MAX_W'(carry_third), 1'b0)));
   endfunction
 
   // Count the negative products of one group of two taps
@@ -153,6 +174,16 @@ module ck_detect_confirm
     for (genvar j = 0; j < 2; j++) begin : g_sample
       localparam int unsigned FIRST = 1 + j;
 
+      // Give each sample and part its own copy of the table
+      // One shared copy drives every term select of all antennas and samples,
+      // and its fanout alone took a third of the cycle. The keep attribute
+      // stops synthesis from merging the equal copies.
+      always_ff @(posedge clk) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          part_coef_q[a][j][c] <= short_coef;
+        end
+      end
+
       for (genvar h = 0; h < 2; h++) begin : g_half
         for (genvar c = 0; c < 2; c++) begin : g_part
           always_ff @(posedge clk) begin
@@ -160,15 +191,14 @@ module ck_detect_confirm
               int unsigned k;
               k = h * DET_HALF_TAPS + 2 * g;
               part_a_q[a][j][h][c][g] <= group(
-                  coef_q[k],
-                  coef_q[k+1],
+                  part_coef_q[a][j][c][k],
+                  part_coef_q[a][j][c][k+1],
                   window[a][FIRST+k],
                   window[a][FIRST+k+1],
                   window_triple[a][FIRST+k],
                   window_triple[a][FIRST+k+1],
-                  c[0]
-              ) + $signed(
-                  PART_A_W'(negatives_q[h][c][g])
+                  c[0],
+                  negatives_q[h][c][g]
               );
             end
           end
