@@ -2,6 +2,7 @@
 
 module ck_equalize_lane
   import ck_pkg::*;
+  import ck_arith_pkg::*;
 #(
     parameter  ck_cfg_t     CFG     = CK_CFG_BUILD,
     localparam int unsigned BIN_K_W = 10,
@@ -239,7 +240,8 @@ module ck_equalize_lane
     );
 
     always_ff @(posedge clk) begin
-      power_q[a] <= $unsigned(power_re[a]) + $unsigned(power_im[a]);
+      power_q[a] <= POWER_W
+          '(fast_add(ADD_MAX_W'($unsigned(power_re[a])), ADD_MAX_W'($unsigned(power_im[a])), 1'b0));
     end
   end
 
