@@ -3,11 +3,10 @@
 module ck_equalize
   import ck_pkg::*;
 #(
-    parameter  ck_cfg_t     CFG           = CK_CFG_BUILD,
-    parameter  int unsigned CH_RD_LATENCY = 2,
-    parameter  int unsigned PASS_DELAY    = 80,
-    parameter  type         beat_t        = ck_axis_beat_t,
-    localparam int unsigned SLOPE_W       = 16
+    parameter ck_cfg_t     CFG           = CK_CFG_BUILD,
+    parameter int unsigned CH_RD_LATENCY = 2,
+    parameter int unsigned PASS_DELAY    = 80,
+    parameter type         beat_t        = ck_axis_beat_t
 ) (
     input  logic                            clk,
     input  logic                            rst_n,

@@ -5,8 +5,7 @@ module ck_equalize_lane
   import ck_arith_pkg::*;
 #(
     parameter  ck_cfg_t     CFG     = CK_CFG_BUILD,
-    localparam int unsigned BIN_K_W = 10,
-    localparam int unsigned SLOPE_W = 16
+    localparam int unsigned BIN_K_W = 10
 ) (
     input  logic                          clk,
     input  ck_bin_t                       bin_data    [CFG.num_ant],

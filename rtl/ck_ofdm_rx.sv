@@ -32,7 +32,6 @@ module ck_ofdm_rx
 );
 
   localparam int unsigned NUM_ANT = CFG.num_ant;
-  localparam int unsigned SLOPE_W = 16;
 
   // Register interface
   apb_req_t apb_req;

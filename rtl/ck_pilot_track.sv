@@ -3,10 +3,9 @@
 module ck_pilot_track
   import ck_pkg::*;
 #(
-    parameter  ck_cfg_t     CFG     = CK_CFG_BUILD,
-    parameter  type         corr_t  = ck_nco_corr_t,
-    parameter  type         slip_t  = ck_slip_req_t,
-    localparam int unsigned SLOPE_W = 16
+    parameter ck_cfg_t CFG    = CK_CFG_BUILD,
+    parameter type     corr_t = ck_nco_corr_t,
+    parameter type     slip_t = ck_slip_req_t
 ) (
     input  logic                              clk,
     input  logic                              rst_n,

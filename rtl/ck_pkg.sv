@@ -39,6 +39,7 @@ package ck_pkg;
   localparam int unsigned WEIGHT_W = 8;
   localparam int unsigned NCO_W = 32;
   localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned SLOPE_W = 16;
   localparam int unsigned SIDX_W = 16;
   localparam int unsigned PIDX_W = SIDX_W - 1;
   localparam int unsigned VER_W = 4;
