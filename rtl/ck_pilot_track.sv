@@ -2,6 +2,7 @@
 
 module ck_pilot_track
   import ck_pkg::*;
+  import ck_arith_pkg::*;
 #(
     parameter ck_cfg_t CFG    = CK_CFG_BUILD,
     parameter type     corr_t = ck_nco_corr_t,
@@ -122,6 +123,12 @@ module ck_pilot_track
       return $signed(SLOPE_W'(1 << (SLOPE_W - 1)));
     end
     return $signed(rounded[SLOPE_W-1:0]);
+  endfunction
+
+  // Add two state words, with a carry in for a difference
+  function automatic logic [STATE_W-1:0] state_add(
+      input logic [STATE_W-1:0] a, input logic [STATE_W-1:0] b, input logic carry_in);
+    return STATE_W'(fast_add(ADD_MAX_W'(a), ADD_MAX_W'(b), carry_in));
   endfunction
 
   // Read a table bin as a signed bin number
@@ -532,8 +539,8 @@ module ck_pilot_track
   always_ff @(posedge clk) begin
     corr_arrives_q <= corr_arrives;
     slip_arrives_q <= slip_arrives;
-    phase_sum_q    <= phase_q + $unsigned(freq_q);
-    slope_sum_q    <= slope_q + rate_q;
+    phase_sum_q    <= state_add(phase_q, freq_q, 1'b0);
+    slope_sum_q    <= state_add(slope_q, rate_q, 1'b0);
     off_sel_q      <= '0;
     fc_sel_q       <= '0;
     step_sel_q     <= '0;
@@ -547,9 +554,9 @@ module ck_pilot_track
   end
 
   always_ff @(posedge clk) begin
-    phase_pred_q <= phase_sum_q - $unsigned(off_sel_q);
-    freq_pred_q  <= freq_q - fc_sel_q;
-    slope_step_q <= slope_sum_q + step_sel_q;
+    phase_pred_q <= state_add(phase_sum_q, ~off_sel_q, 1'b1);
+    freq_pred_q  <= state_add(freq_q, ~fc_sel_q, 1'b1);
+    slope_step_q <= state_add(slope_sum_q, step_sel_q, 1'b0);
   end
 
   always_ff @(posedge clk) begin
@@ -584,8 +591,10 @@ module ck_pilot_track
           sum_error_q <= sum_error_q + SE_W'(error_q);
         end
         if (residual_valid_q[8]) begin
-          sum_weighted_q <= sum_weighted_q + SKE_W'(weighted);
-          summed_q       <= summed_q + 1'b1;
+          sum_weighted_q <= SKE_W'(fast_add(
+              ADD_MAX_W'(sum_weighted_q), ADD_MAX_W'(weighted), 1'b0
+          ));
+          summed_q <= summed_q + 1'b1;
         end
       end
     end
@@ -712,10 +721,10 @@ module ck_pilot_track
   end
 
   always_ff @(posedge clk) begin
-    phase_new_q <= phase_pred_q + $unsigned(inc_phase_q);
-    freq_new_q  <= freq_pred_q + inc_freq_q;
-    slope_new_q <= slope_pred_q + inc_slope_q;
-    rate_new_q  <= rate_q + inc_rate_q;
+    phase_new_q <= state_add(phase_pred_q, inc_phase_q, 1'b0);
+    freq_new_q  <= state_add(freq_pred_q, inc_freq_q, 1'b0);
+    slope_new_q <= state_add(slope_pred_q, inc_slope_q, 1'b0);
+    rate_new_q  <= state_add(rate_q, inc_rate_q, 1'b0);
   end
 
   // Convert the frequency into a phase increment
@@ -759,11 +768,11 @@ module ck_pilot_track
     flight_in_q   <= state_q == TRK_INIT ? chest_delta_q[proc_tag_q.pkt] : delta_q;
     flight_high_q <= STATE_W'(flight_in_q) <<< 9;
     flight_low_q  <= STATE_W'(flight_in_q) <<< (cp_long_q ? 7 : 6);
-    flight_off_q  <= (STATE_W'(flight_in_q) <<< 9) - STATE_W'(flight_in_q);
+    flight_off_q  <= state_add(STATE_W'(flight_in_q) <<< 9, ~STATE_W'(flight_in_q), 1'b1);
   end
 
   always_ff @(posedge clk) begin
-    flight_fc_q   <= flight_high_q + flight_low_q;
+    flight_fc_q   <= state_add(flight_high_q, flight_low_q, 1'b0);
     flight_off_q2 <= flight_off_q;
   end
 

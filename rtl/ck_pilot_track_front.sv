@@ -2,6 +2,7 @@
 
 module ck_pilot_track_front
   import ck_pkg::*;
+  import ck_arith_pkg::*;
 #(
     parameter ck_cfg_t CFG = CK_CFG_BUILD
 ) (
@@ -26,19 +27,29 @@ module ck_pilot_track_front
   localparam int unsigned QPSK_STAGES = 8;
 
   // Count the redundant sign bits of a word
+  // The count is the leading-zero count of the bits that differ from the
+  // sign, formed as a tree of pairs so that its depth grows with the log of
+  // the width. A one below the lowest bit caps the count at WORD_W - 1.
   function automatic logic [SHIFT_W-1:0] sign_bits(input logic [WORD_W-1:0] value);
-    logic [SHIFT_W-1:0] count;
-    logic               done;
+    logic [WORD_W-1:0] found;
+    logic [WORD_W-1:0][SHIFT_W-1:0] count;
+    found = {value[WORD_W-2:0] ^ {(WORD_W - 1) {value[WORD_W-1]}}, 1'b1};
     count = '0;
-    done  = 1'b0;
-    for (int unsigned i = 1; i < WORD_W; i++) begin
-      if (!done && value[WORD_W-1-i] == value[WORD_W-1]) begin
-        count = count + 1'b1;
-      end else begin
-        done = 1'b1;
+    for (int unsigned level = 0; level < SHIFT_W; level++) begin
+      for (int unsigned i = 0; i < (WORD_W >> (level + 1)); i++) begin
+        logic high_found;
+        logic low_found;
+        logic [SHIFT_W-1:0] high_count;
+        logic [SHIFT_W-1:0] low_count;
+        high_found = found[2*i+1];
+        low_found  = found[2*i];
+        high_count = count[2*i+1];
+        low_count  = count[2*i];
+        found[i]   = high_found | low_found;
+        count[i]   = high_found ? high_count : low_count | SHIFT_W'(1 << level);
       end
     end
-    return count;
+    return count[0];
   endfunction
 
   ck_bin_t bin_q[NUM_ANT];
@@ -129,8 +140,8 @@ module ck_pilot_track_front
   // negatives, formed in two stages so that the code select of the third
   // stage shares no stage with an add.
   always_ff @(posedge clk) begin
-    plus_q       <= WORD_W'(sum_re_q) + WORD_W'(sum_im_q);
-    minus_q      <= WORD_W'(sum_re_q) - WORD_W'(sum_im_q);
+    plus_q       <= WORD_W'(fast_add(ADD_MAX_W'(sum_re_q), ADD_MAX_W'(sum_im_q), 1'b0));
+    minus_q      <= WORD_W'(fast_add(ADD_MAX_W'(sum_re_q), ~ADD_MAX_W'(sum_im_q), 1'b1));
     plus_keep_q  <= plus_q;
     plus_neg_q   <= -plus_q;
     minus_keep_q <= minus_q;
