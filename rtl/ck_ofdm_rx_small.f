@@ -41,6 +41,9 @@ rtl/ck_chest_pilot_queue.sv
 rtl/ck_chest.sv
 rtl/ck_pilot_track_front.sv
 rtl/ck_pilot_track_norm.sv
+rtl/ck_pilot_track_hold.sv
+rtl/ck_pilot_track_residual.sv
+rtl/ck_pilot_track_filter.sv
 rtl/ck_pilot_track.sv
 rtl/ck_equalize_lane.sv
 rtl/ck_equalize.sv
