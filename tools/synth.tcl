@@ -42,6 +42,13 @@ set_design_rules -same_polarity
 link_design $top
 read_sdc $sdc
 
+# Aim synthesis a tenth of the period early
+# The netlist timing below counts every wire by its fanout and leaves wide
+# nets unbuffered, which the layout estimate that synthesis builds for does
+# not. Without this derate, paths that the estimate met missed the clock in
+# the netlist timing by up to 180 ps.
+set_layout_estimate -figures {derate 0.1}
+
 synthesize -effort medium
 write_verilog $out/$top.v
 

@@ -8,4 +8,5 @@ ELAB_CMD = gatesyn lint --top ck_ofdm_rx --rules chip --no-latches --portable $(
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW_LIBS := $(foreach group,AO INVBUF OA SEQ SIMPLE,$(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
 ASAP7_MACRO_LIBS = $(foreach macro,$(CK_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
-SYNTH_CMD = CK_SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" CK_SYNTH_THREADS=$(shell nproc) gatesyn tools/synth.tcl
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_CMD = CK_SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" CK_SYNTH_THREADS=$(SYNTH_THREADS) gatesyn tools/synth.tcl
