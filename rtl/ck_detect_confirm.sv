@@ -37,6 +37,7 @@ module ck_detect_confirm
   localparam int unsigned NUM_CODES = 2 * SHORT_LEN;
   localparam int unsigned COUNT_GROUPS = NUM_CODES / COUNT_GROUP;
   localparam int unsigned COUNT_W = 8;
+  localparam int unsigned NEGATIVES_W = 5;
 
   // Cycles after the pair was presented to the detector, whose input stage is cycle 1
   localparam int unsigned F_STAGE = 4;
@@ -68,7 +69,7 @@ module ck_detect_confirm
   // Threshold
   ck_short_coef_t coef_q;
   (* keep *) ck_short_coef_t part_coef_q[NUM_ANT][2][2];
-  logic [2:0] negatives_q[2][2][GROUPS_A];
+  logic [NEGATIVES_W-1:0] negatives_q[2][2][GROUPS_B];
   logic [COUNT_GROUP:0] count_part_q[COUNT_GROUPS];
   logic [COUNT_W-1:0] count_q;
   logic [DET_COEF_POWER_W-1:0] coef_power_q;
@@ -82,7 +83,7 @@ module ck_detect_confirm
   logic [OUT_STAGE:2] valid_q;
 
   // Select x or 3x for a coefficient code and invert it when the product is negative
-  // The inversion leaves out the +1 of the negation; the group sums add it back as a count.
+  // The inversion leaves out the +1 of the negation; the second-level sums add it back as a count.
   function automatic logic signed [TERM_W-1:0] term(
       input logic [COEF_CODE_W-1:0] code, input logic signed [SAMPLE_W-1:0] x,
       input logic signed [DET_TRIPLE_W-1:0] x3, input logic flip);
@@ -91,21 +92,19 @@ module ck_detect_confirm
     return (code[1] ^ flip) ? ~magnitude : magnitude;
   endfunction
 
-  // Sum the four inverted products of two taps and their negation count
+  // Sum the four inverted products of two taps
   // The real part is q.re x.re + q.im x.im and the imaginary part q.re x.im - q.im x.re.
-  // The five rows are compressed three into two before one prefix add,
+  // The four rows are compressed three into two before one prefix add,
   // because the plain sum behind the wide coefficient fanout misses the clock.
   function automatic logic signed [PART_A_W-1:0] group(
       input logic [1:0][COEF_CODE_W-1:0] first_code, input logic [1:0][COEF_CODE_W-1:0] second_code,
       input ck_sample_t first, input ck_sample_t second, input det_triple_t first_triple,
-      input det_triple_t second_triple, input logic imaginary, input logic [2:0] count);
+      input det_triple_t second_triple, input logic imaginary);
     logic [3:0][PART_A_W-1:0] rows;
     logic [PART_A_W-1:0] sum_first;
     logic [PART_A_W-1:0] carry_first;
     logic [PART_A_W-1:0] sum_second;
     logic [PART_A_W-1:0] carry_second;
-    logic [PART_A_W-1:0] sum_third;
-    logic [PART_A_W-1:0] carry_third;
 
     // Select the four terms
     if (imaginary) begin
@@ -120,17 +119,14 @@ module ck_detect_confirm
       rows[3] = PART_A_W'(term(second_code[1], second.im, second_triple.im, 1'b0));
     end
 
-    // Compress the rows and the count
+    // Compress the rows
     sum_first = rows[0] ^ rows[1] ^ rows[2];
     carry_first = ((rows[0] & rows[1]) | (rows[0] & rows[2]) | (rows[1] & rows[2])) << 1;
     sum_second = sum_first ^ carry_first ^ rows[3];
     carry_second = ((sum_first & carry_first) | (sum_first & rows[3]) | (carry_first & rows[3])) << 1;
-    sum_third = sum_second ^ carry_second ^ PART_A_W'(count);
-    carry_third = ((sum_second & carry_second) | (sum_second & PART_A_W'(count))
-        | (carry_second & PART_A_W'(count))) << 1;
 
     // Add the last pair
-    return $signed(PART_A_W'(fast_add(ADD_MAX_W'(sum_third), ADD_MAX_W'(carry_third), 1'b0)));
+    return $signed(PART_A_W'(fast_add(ADD_MAX_W'(sum_second), ADD_MAX_W'(carry_second), 1'b0)));
   endfunction
 
   // Count the negative products of one group of two taps
@@ -156,14 +152,20 @@ module ck_detect_confirm
     end
   end
 
-  // Register the table and count its negative products per group
+  // Register the table and count its negative products per second-level group
   always_ff @(posedge clk) begin
     coef_q <= short_coef;
     for (int unsigned h = 0; h < 2; h++) begin
       for (int unsigned c = 0; c < 2; c++) begin
-        for (int unsigned g = 0; g < GROUPS_A; g++) begin
-          negatives_q[h][c][g] <=
-              negatives(coef_q[h*DET_HALF_TAPS+2*g], coef_q[h*DET_HALF_TAPS+2*g+1], c[0]);
+        for (int unsigned g = 0; g < GROUPS_B; g++) begin
+          logic [NEGATIVES_W-1:0] count;
+          count = '0;
+          for (int unsigned i = 0; i < 4; i++) begin
+            int unsigned k;
+            k = h * DET_HALF_TAPS + 8 * g + 2 * i;
+            count += NEGATIVES_W'(negatives(coef_q[k], coef_q[k+1], c[0]));
+          end
+          negatives_q[h][c][g] <= count;
         end
       end
     end
@@ -197,19 +199,19 @@ module ck_detect_confirm
                   window[a][FIRST+k+1],
                   window_triple[a][FIRST+k],
                   window_triple[a][FIRST+k+1],
-                  c[0],
-                  negatives_q[h][c][g]
+                  c[0]
               );
             end
           end
 
-          // Add groups of four, then the last four
+          // Add groups of four with their negation count, then the last four
           always_ff @(posedge clk) begin
             for (int unsigned g = 0; g < GROUPS_B; g++) begin
               part_b_q[a][j][h][c][g] <= PART_B_W'(part_a_q[a][j][h][c][4*g])
                   + PART_B_W'(part_a_q[a][j][h][c][4*g+1])
                   + PART_B_W'(part_a_q[a][j][h][c][4*g+2])
-                  + PART_B_W'(part_a_q[a][j][h][c][4*g+3]);
+                  + PART_B_W'(part_a_q[a][j][h][c][4*g+3])
+                  + $signed(PART_B_W'(negatives_q[h][c][g]));
             end
             corr_q[0][a][j][h][c] <= DET_CORR_W'(part_b_q[a][j][h][c][0])
                 + DET_CORR_W'(part_b_q[a][j][h][c][1])
