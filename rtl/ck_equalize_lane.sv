@@ -261,16 +261,22 @@ module ck_equalize_lane
   // Sum the antennas in two levels
   always_ff @(posedge clk) begin
     for (int unsigned h = 0; h < 2; h++) begin
-      half_re_q[h] <= (TERM_W + 1)'(term_re[2*h]) + (TERM_W + 1)'(term_re[2*h+1]);
-      half_im_q[h] <= (TERM_W + 1)'(term_im[2*h]) + (TERM_W + 1)'(term_im[2*h+1]);
-      half_power_q[h] <= (POWER_TERM_W + 1)'(term_power[2*h]) + (POWER_TERM_W + 1)'(term_power[2*h+1]);
+      half_re_q[h] <= (TERM_W + 1)'(fast_add(
+          ADD_MAX_W'(term_re[2*h]), ADD_MAX_W'(term_re[2*h+1]), 1'b0
+      ));
+      half_im_q[h] <= (TERM_W + 1)'(fast_add(
+          ADD_MAX_W'(term_im[2*h]), ADD_MAX_W'(term_im[2*h+1]), 1'b0
+      ));
+      half_power_q[h] <= (POWER_TERM_W + 1)'(fast_add(
+          ADD_MAX_W'(term_power[2*h]), ADD_MAX_W'(term_power[2*h+1]), 1'b0
+      ));
     end
   end
 
   always_ff @(posedge clk) begin
-    num_re_q <= NUM_W'(half_re_q[0]) + NUM_W'(half_re_q[1]);
-    num_im_q <= NUM_W'(half_im_q[0]) + NUM_W'(half_im_q[1]);
-    den_q    <= DEN_W'(half_power_q[0]) + DEN_W'(half_power_q[1]);
+    num_re_q <= NUM_W'(fast_add(ADD_MAX_W'(half_re_q[0]), ADD_MAX_W'(half_re_q[1]), 1'b0));
+    num_im_q <= NUM_W'(fast_add(ADD_MAX_W'(half_im_q[0]), ADD_MAX_W'(half_im_q[1]), 1'b0));
+    den_q    <= DEN_W'(fast_add(ADD_MAX_W'(half_power_q[0]), ADD_MAX_W'(half_power_q[1]), 1'b0));
   end
 
   // Find the exponent of the power
