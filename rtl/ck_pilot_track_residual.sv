@@ -133,4 +133,8 @@ module ck_pilot_track_residual
   // Bits below the kept part of the predicted phase
   assign unused_bits = ^{angle_prod[ANGLE_PROD_W-1:ANGLE_W+8], pred_fine[7:0]};
 
+  // Assertions
+  residuals_of_one_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n) summed <= (PILOT_IDX_W + 1)'(NUM_PILOTS));
+
 endmodule
