@@ -2,10 +2,10 @@
 
 module ck_equalize_lane
   import ck_pkg::*;
+  import ck_arith_pkg::*;
 #(
     parameter  ck_cfg_t     CFG     = CK_CFG_BUILD,
-    localparam int unsigned BIN_K_W = 10,
-    localparam int unsigned SLOPE_W = 16
+    localparam int unsigned BIN_K_W = 10
 ) (
     input  logic                          clk,
     input  ck_bin_t                       bin_data    [CFG.num_ant],
@@ -239,7 +239,8 @@ module ck_equalize_lane
     );
 
     always_ff @(posedge clk) begin
-      power_q[a] <= $unsigned(power_re[a]) + $unsigned(power_im[a]);
+      power_q[a] <= POWER_W
+          '(fast_add(ADD_MAX_W'($unsigned(power_re[a])), ADD_MAX_W'($unsigned(power_im[a])), 1'b0));
     end
   end
 
@@ -260,16 +261,22 @@ module ck_equalize_lane
   // Sum the antennas in two levels
   always_ff @(posedge clk) begin
     for (int unsigned h = 0; h < 2; h++) begin
-      half_re_q[h] <= (TERM_W + 1)'(term_re[2*h]) + (TERM_W + 1)'(term_re[2*h+1]);
-      half_im_q[h] <= (TERM_W + 1)'(term_im[2*h]) + (TERM_W + 1)'(term_im[2*h+1]);
-      half_power_q[h] <= (POWER_TERM_W + 1)'(term_power[2*h]) + (POWER_TERM_W + 1)'(term_power[2*h+1]);
+      half_re_q[h] <= (TERM_W + 1)'(fast_add(
+          ADD_MAX_W'(term_re[2*h]), ADD_MAX_W'(term_re[2*h+1]), 1'b0
+      ));
+      half_im_q[h] <= (TERM_W + 1)'(fast_add(
+          ADD_MAX_W'(term_im[2*h]), ADD_MAX_W'(term_im[2*h+1]), 1'b0
+      ));
+      half_power_q[h] <= (POWER_TERM_W + 1)'(fast_add(
+          ADD_MAX_W'(term_power[2*h]), ADD_MAX_W'(term_power[2*h+1]), 1'b0
+      ));
     end
   end
 
   always_ff @(posedge clk) begin
-    num_re_q <= NUM_W'(half_re_q[0]) + NUM_W'(half_re_q[1]);
-    num_im_q <= NUM_W'(half_im_q[0]) + NUM_W'(half_im_q[1]);
-    den_q    <= DEN_W'(half_power_q[0]) + DEN_W'(half_power_q[1]);
+    num_re_q <= NUM_W'(fast_add(ADD_MAX_W'(half_re_q[0]), ADD_MAX_W'(half_re_q[1]), 1'b0));
+    num_im_q <= NUM_W'(fast_add(ADD_MAX_W'(half_im_q[0]), ADD_MAX_W'(half_im_q[1]), 1'b0));
+    den_q    <= DEN_W'(fast_add(ADD_MAX_W'(half_power_q[0]), ADD_MAX_W'(half_power_q[1]), 1'b0));
   end
 
   // Find the exponent of the power
