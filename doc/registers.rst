@@ -102,12 +102,6 @@ Map
      - ``SMOOTH``
      - RW
      - Staged. Bit 0 ``SMOOTH_EN``. Reset 1.
-   * - 0x040 + 4 (5h + j)
-     - ``SMOOTH_TAP``
-     - RW
-     - Staged. Bits 9:0 tap j (0 to 4) of the window of half-width h (0 to
-       4), signed with 8 fraction bits. Reset: flat windows of up to seven
-       taps, listed below.
    * - 0x0C0
      - ``DET0``
      - RW
@@ -160,6 +154,17 @@ Map
      - ``CNT``
      - RO
      - Counter n, 32 bits, saturating. Reset 0.
+   * - 0x180 + 0x40 h + 4 j
+     - ``SMOOTH_TAP``
+     - RW
+     - Staged. Bits 11:0 tap j (0 to h) of the smoothing window of
+       half-width h (0 to 8), signed with 10 fraction bits. Reset: the
+       default windows.
+   * - 0x180 + 0x40 h + 4 j, h < j <= 8
+     - none
+     - RW
+     - Reserved. Reads zero and ignores writes, so software can write a
+       window set as a square of 9 by 9 words.
    * - 0x400 to 0x41C
      - ``SHORT_COEF``
      - RWT
@@ -179,23 +184,11 @@ Map
 
 The reset values of the staged set are settings with which the reference
 model met the timing target (``NC`` 64, ``BACKOFF`` 1, ``TOL`` 16, the longest
-search). The reset smoothing windows are flat.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Half-width h
-     - Taps 0 to 4
-   * - 0
-     - 256, 0, 0, 0, 0
-   * - 1
-     - 86, 85, 0, 0, 0
-   * - 2
-     - 52, 51, 51, 0, 0
-   * - 3
-     - 40, 36, 36, 36, 0
-   * - 4
-     - 40, 36, 36, 36, 0
+search). The reset smoothing windows are the default windows that the
+channel estimator's smoothing section of the arithmetic specification lists.
+The sets start 0x40 bytes apart, so the address decode takes h and j from
+address bits 9:6 and 5:2 of the offset from 0x180. Words 9 to 15 of each
+set, and any address from 0x3C0 up to the tables, are not mapped.
 
 Status bits
 -----------

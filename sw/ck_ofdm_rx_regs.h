@@ -84,9 +84,11 @@
 #define CK_REG_SMOOTH             0x038u
 #define CK_SMOOTH_EN              0x00000001u
 
-/* Smoothing tap j of the set for half-width h */
-#define CK_REG_SMOOTH_TAP(h, j)   (0x040u + 4u * (5u * (h) + (j)))
-#define CK_SMOOTH_TAP_MASK        0x000003FFu
+/* Smoothing tap j of the set for half-width h, j from 0 to h */
+#define CK_REG_SMOOTH_TAP(h, j)   (0x180u + 0x40u * (h) + 4u * (j))
+#define CK_SMOOTH_TAP_MASK        0x00000FFFu
+#define CK_SMOOTH_HALF            8u
+#define CK_SMOOTH_TAP_ONE         1024u
 
 /* Detector settings, used live */
 #define CK_REG_DET0               0x0C0u

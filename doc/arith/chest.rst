@@ -123,10 +123,12 @@ Smoothing
 ---------
 
 The final estimate is the average ``A`` smoothed across frequency by a real
-symmetric FIR. Because the channel's phase turns quickly across the band
-when its energy sits away from the window start, the slope ``alpha`` is
-removed before the FIR and restored after it. The rotation of bin ``k`` is
-the phase
+symmetric FIR of up to 17 taps. The filter is a low-pass window in the delay
+domain, so it only passes a channel whose energy sits near delay zero.
+Because the channel's phase turns quickly across the band when its energy
+sits away from the window start, the measured slope ``alpha`` (the channel's
+centre) is removed before the FIR and restored after it. The rotation of bin
+``k`` is the phase
 
 .. code-block:: text
 
@@ -141,25 +143,75 @@ Per antenna and used bin:
 
    X[k] = rnd(A[k] (cos psi[k] + j sin psi[k]), 14)          (17 bits)
    F[k] = c(h,0) X[k] + sum over j = 1..h of c(h,j) (X[k-j] + X[k+j])
-   S[k] = sat(rnd(F[k], 8), 17)
+   S[k] = sat(rnd(F[k], 10), 17)
    H[k] = sat(rnd(S[k] (cos psi[k] - j sin psi[k]), 14), 16)
 
 ``X`` cannot exceed 17 bits because the rotation keeps the magnitude within
-2^15.5 plus rounding. ``F`` is exact in 31 bits.
+2^15.5 plus rounding. Each folded pair ``X[k-j] + X[k+j]`` is exact in 18
+bits and each product with a 12-bit tap in 30 bits. ``F`` is exact in 32 bits
+for any tap values, because nine products of at most 92,684 times 2,048 stay
+below 2^31. The rounding of ``S`` and ``H`` is round half up, as everywhere
+in this section, and neither the products of the rotations nor ``F`` ever
+wrap.
 
 The half-width ``h`` of bin ``k`` is the largest that keeps the window inside
-its own half band, ``h = min(4, k + 200, -1 - k)`` for negative ``k`` and
-``h = min(4, k - 1, 200 - k)`` for positive ``k``. The window never crosses
-DC. Bins -1 and +1 get ``h = 0``. The taps ``c(h, j)`` are those of the set
-for half-width ``h``, so software supplies one normalized window per
-half-width.
+its own half band, ``h = min(8, k + 200, -1 - k)`` for negative ``k`` and
+``h = min(8, k - 1, 200 - k)`` for positive ``k``. The window never crosses
+DC. Bins -1, +1, -200 and +200 get ``h = 0``. The taps ``c(h, j)`` are those
+of the set for half-width ``h``, so software supplies one window per
+half-width, shortened near DC and the band edges.
 
-``H`` is written over the raw estimate of the same pair 20 cycles after that
+``H`` is written over the raw estimate of the same pair 22 cycles after that
 pair was read, so a word is always read before it is rewritten. With
 smoothing disabled (``smooth_en`` clear) the final estimate is ``A`` itself.
 The estimator then uses ``alpha = 0`` (phase 0 gives exactly 2^14 and 0) and
-the single tap ``c(h,0) = 256``, which reproduce ``A`` bit for bit. The slope
+the single tap ``c(h,0) = 1024``, which reproduce ``A`` bit for bit. The slope
 is measured in either case.
+
+Default windows
+~~~~~~~~~~~~~~~
+
+The reset value of every set is a least-squares low-pass design of its
+length. Each set keeps the gain within -43 dB of one for delays up to 8
+samples either side of the centre wherever the window length allows, and
+otherwise gives the least noise it can. The widest set has a noise gain
+(sum of the squared taps) of 0.132 and a gain error of -52.6 dB at 8 samples,
+where a 9-tap boxcar loses 3% (-30 dB). Taps are in units of 1/1024.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - ``h``
+     - Noise gain
+     - ``c(h,0)`` to ``c(h,h)``
+   * - 0
+     - 1.000
+     - 1024
+   * - 1
+     - 0.333
+     - 344, 340
+   * - 2
+     - 0.202
+     - 232, 218, 178
+   * - 3
+     - 0.169
+     - 218, 201, 146, 56
+   * - 4
+     - 0.178
+     - 214, 200, 154, 78, -27
+   * - 5
+     - 0.177
+     - 194, 186, 155, 103, 31, -60
+   * - 6
+     - 0.163
+     - 174, 167, 146, 112, 64, 4, -68
+   * - 7
+     - 0.148
+     - 156, 149, 135, 112, 79, 38, -11, -68
+   * - 8
+     - 0.132
+     - 136, 134, 124, 107, 85, 56, 21, -19, -64
 
 Settings
 --------
@@ -178,14 +230,14 @@ The estimator reads ``ctx_slots[tag.pkt].chest`` (``ck_chest_par_t``) and
      - 1
      - Smooth the estimate. When clear the final estimate is ``A``.
    * - ``smooth_taps[h][j]``
-     - 5 x 5 x 10
+     - 9 x 9 x 12
      - Tap ``j`` (0 is the centre) of the window for half-width ``h``,
-       signed with 8 fraction bits (256 is 1.0). Taps with ``j > h`` are
-       not used.
+       signed with 10 fraction bits (1024 is 1.0). Taps with ``j > h`` are
+       not used and stay zero.
 
 The taps of each half-width should satisfy
-``c(h,0) + 2 (c(h,1) + ... + c(h,h)) = 256``, so that a flat channel passes
-unchanged. The estimator does not check this. ``c(0,0)`` is normally 256.
+``c(h,0) + 2 (c(h,1) + ... + c(h,h)) = 1024``, so that a flat channel passes
+unchanged. The estimator does not check this. ``c(0,0)`` is normally 1024.
 
 Pilot estimates
 ---------------
@@ -196,7 +248,8 @@ entry ``j`` with ``pilot_table[j].bin == n``) and ``pilh_data[a]`` (the final
 ``H`` of antenna ``a``). Pilots leave in write order, which is ascending
 signed bin, one per cycle through a 16-entry queue. A pilot estimate leaves
 two cycles after its word is written, or three when both bins of a pair are
-pilots, so the last one leaves at most 16 cycles after ``chest_done``.
+pilots, so the last one leaves at most 16 cycles after ``chest_done``. With
+the pilots at bins up to +187 the last one leaves before ``corr_valid``.
 
 The pilots of the first data symbol reach the pilot tracker while the LS2
 pass is still running (from about cycle 35 on, in bit-reversed order), so
@@ -235,14 +288,14 @@ the estimator's input.
    * - LS1: ``alpha`` ready
      - 235
    * - LS2: last final word written
-     - 221
+     - 223
    * - LS2: ``chest_done``
-     - 222
+     - 224
    * - LS2: ``corr_valid``
      - 238
 
 The equalizer may not read before ``chest_done``. At CP 64 consecutive
-symbols are at least 288 cycles apart, so the LS2 pass and smoothing end 66
+symbols are at least 288 cycles apart, so the LS2 pass and smoothing end 64
 cycles before the first data symbol's ``sym_ready``, and ``alpha`` is ready
 53 cycles before LS2's. Even at the FFT's full rate of one symbol per 256
 cycles, LS2 cannot arrive before ``alpha``, and an assertion checks it.

@@ -8,25 +8,49 @@ from . import common
 from .fixed import as_int, round_shift, saturate, wrap
 
 USED_HALF = 200
-SMOOTH_HALF = 4
+SMOOTH_HALF = 8
+TAP_W = 12
+TAP_FRAC = 10
+TAP_ONE = 1 << TAP_FRAC
 K_CONSTANT = {0: 29127, 1: 26214}
+
+# Low-pass windows, flat within -43 dB over plus or minus 8 samples about the centre
+RESET_TAPS = (
+    (1024,),
+    (344, 340),
+    (232, 218, 178),
+    (218, 201, 146, 56),
+    (214, 200, 154, 78, -27),
+    (194, 186, 155, 103, 31, -60),
+    (174, 167, 146, 112, 64, 4, -68),
+    (156, 149, 135, 112, 79, 38, -11, -68),
+    (136, 134, 124, 107, 85, 56, 21, -19, -64),
+)
+
+
+def reset_taps():
+    """Register reset windows, one row per half-width, taps past the half-width zero."""
+    taps = np.zeros((SMOOTH_HALF + 1, SMOOTH_HALF + 1), np.int64)
+    for h, row in enumerate(RESET_TAPS):
+        taps[h, :h + 1] = row
+    return taps
 
 
 def flat_taps(widest=SMOOTH_HALF):
-    """Flat windows of 2w + 1 bins, w = min(h, widest), normalized to 256 with the remainder at the centre."""
+    """Flat windows of 2w + 1 bins, w = min(h, widest), normalized to 1.0 with the remainder at the centre."""
     taps = np.zeros((SMOOTH_HALF + 1, SMOOTH_HALF + 1), np.int64)
     for h in range(SMOOTH_HALF + 1):
         w = min(h, widest)
-        base = 256 // (2 * w + 1)
+        base = TAP_ONE // (2 * w + 1)
         taps[h, :w + 1] = base
-        taps[h, 0] = 256 - 2 * w * base
+        taps[h, 0] = TAP_ONE - 2 * w * base
     return taps
 
 
 @dataclass
 class ChestSettings:
     smooth_en: int = 1
-    smooth_taps: np.ndarray = field(default_factory=flat_taps)
+    smooth_taps: np.ndarray = field(default_factory=reset_taps)
     cp_long: int = 0
 
 
@@ -141,7 +165,7 @@ def estimate(ls1_re, ls1_im, ls2_re, ls2_im, long_qpsk, settings, ant_mask=0xF):
 
 def smooth(avg_re, avg_im, alpha, taps, enabled):
     """Remove the slope, filter each half band and restore the slope."""
-    taps = as_int(taps)
+    taps = np.asarray(as_int(taps))
     k = used_bins()
     n = np.mod(k, 512)
     psi = np.mod(-alpha * k, 1 << 16)
@@ -165,8 +189,8 @@ def smooth(avg_re, avg_im, alpha, taps, enabled):
                 hi = position[int(b) + j]
                 f_re[index] += taps[h, j] * (x_re[lo] + x_re[hi])
                 f_im[index] += taps[h, j] * (x_im[lo] + x_im[hi])
-        s_re = saturate(round_shift(f_re, 8), 17)[0]
-        s_im = saturate(round_shift(f_im, 8), 17)[0]
+        s_re = saturate(round_shift(f_re, TAP_FRAC), 17)[0]
+        s_im = saturate(round_shift(f_im, TAP_FRAC), 17)[0]
         out_re[a, n] = saturate(round_shift(s_re * cos + s_im * sin, 14), 16)[0]
         out_im[a, n] = saturate(round_shift(s_im * cos - s_re * sin, 14), 16)[0]
     return out_re, out_im

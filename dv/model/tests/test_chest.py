@@ -64,13 +64,17 @@ def float_smooth(average, alpha, taps):
         total = taps[h, 0] * x[index]
         for j in range(1, h + 1):
             total += taps[h, j] * (x[index - j] + x[index + j])
-        out[index] = total / 256
+        out[index] = total / chest.TAP_ONE
     return out / rotation
 
 
 def test_smoothing_against_float():
     tables = air.make_tables()
-    taps = chest.flat_taps()
+    for taps in (chest.flat_taps(4), chest.reset_taps()):
+        check_smoothing(tables, taps)
+
+
+def check_smoothing(tables, taps):
     for delay in (0, 9, 30):
         ls1, ls2 = long_symbols(tables, delay_response(1, delay, 4000.0), noise=300.0)
         raw = chest.estimate(ls1.real, ls1.imag, ls2.real, ls2.imag, tables.long_qpsk,
@@ -88,11 +92,24 @@ def test_smoothing_against_float():
         assert np.mean(np.abs(measured - truth) ** 2) < 0.3 * np.mean(np.abs(average - truth) ** 2)
 
 
-def test_flat_windows_sum_to_one():
-    taps = chest.flat_taps()
-    for h in range(5):
-        assert taps[h, 0] + 2 * np.sum(taps[h, 1:h + 1]) == 256
-    assert list(chest.half_width([-200, -199, -5, -2, -1, 1, 2, 196, 200])) == [0, 1, 4, 1, 0, 0, 1, 4, 0]
+def test_windows_sum_to_one():
+    for taps in (chest.flat_taps(), chest.flat_taps(3), chest.reset_taps()):
+        for h in range(chest.SMOOTH_HALF + 1):
+            assert taps[h, 0] + 2 * np.sum(taps[h, 1:h + 1]) == chest.TAP_ONE
+            assert not taps[h, h + 1:].any()
+    bins = [-200, -199, -9, -5, -2, -1, 1, 2, 196, 192, 200]
+    assert list(chest.half_width(bins)) == [0, 1, 8, 4, 1, 0, 0, 1, 4, 8, 0]
+
+
+def test_reset_window_is_flat_over_the_expected_spread():
+    taps = chest.reset_taps()[chest.SMOOTH_HALF] / chest.TAP_ONE
+    j = np.arange(1, chest.SMOOTH_HALF + 1)
+    gain = taps[0] + 2 * np.sum(taps[1:] * np.cos(2 * np.pi * np.outer(np.arange(0, 8.01, 0.25), j) / 512), axis=1)
+    worst = 20 * np.log10(np.max(np.abs(1 - gain)))
+    noise = taps[0] ** 2 + 2 * np.sum(taps[1:] ** 2)
+    print(f"widest window: bias {worst:.1f} dB within 8 samples of the centre, noise gain {noise:.3f}")
+    assert worst < -43
+    assert noise < 1 / 7
 
 
 def test_masked_antenna_is_left_out():
