@@ -52,9 +52,9 @@ module ck_chest
   localparam int unsigned STAGE_WINDOW = 7;
   localparam int unsigned STAGE_TERM_GATE = 8;
   localparam int unsigned STAGE_SUM_DONE = 13;
-  localparam int unsigned STAGE_COEF = 11;
-  localparam int unsigned STAGE_BACK = 16;
-  localparam int unsigned STAGE_FINAL = 20;
+  localparam int unsigned STAGE_COEF = 13;
+  localparam int unsigned STAGE_BACK = 18;
+  localparam int unsigned STAGE_FINAL = 22;
   localparam int unsigned NUM_STAGES = STAGE_FINAL + 1;
   localparam int unsigned BACK_DELAY = STAGE_BACK - STAGE_EST;
 
@@ -71,9 +71,10 @@ module ck_chest
   localparam logic signed [FREQ_SCALE_W-1:0] FREQ_SCALE_CP_SHORT = 16'sd29127;
   localparam logic signed [FREQ_SCALE_W-1:0] FREQ_SCALE_CP_LONG = 16'sd26214;
   localparam int unsigned FREQ_PROD_W = ANGLE_W + FREQ_SCALE_W;
-  localparam logic signed [FREQ_PROD_W-1:0] FREQ_ROUND = 1 <<< (FREQ_SHIFT - 1);
+  localparam logic [FREQ_PROD_W-1:0] FREQ_ROUND = FREQ_PROD_W'(1) << (FREQ_SHIFT - 1);
+  localparam int unsigned FREQ_LATENCY = 3;  // stages of ck_chest_dot
 
-  localparam logic signed [SMOOTH_TAP_W-1:0] TAP_ONE = SMOOTH_TAP_W'(1) <<< (SMOOTH_TAP_W - 2);
+  localparam logic signed [SMOOTH_TAP_W-1:0] TAP_ONE = SMOOTH_TAP_W'(1) <<< SMOOTH_TAP_FRAC;
 
   typedef enum logic [2:0] {
     ST_IDLE     = 3'd0,
@@ -151,10 +152,9 @@ module ck_chest
   logic angle_start;
   logic angle_valid;
   logic signed [ANGLE_W-1:0] angle;
-  logic signed [ANGLE_W-1:0] theta_q;
-  logic signed [FREQ_SCALE_W-1:0] freq_scale_q;
+  logic signed [FREQ_SCALE_W-1:0] freq_scale;
   logic signed [FREQ_PROD_W-1:0] freq_prod;
-  logic [MUL_LATENCY:0] freq_valid_q;
+  logic [FREQ_LATENCY-1:0] freq_valid_q;
 
   // Channel SRAM ports and outputs
   logic pass_read;
@@ -217,7 +217,7 @@ module ck_chest
           end
         end
         ST_FREQ: begin
-          if (freq_valid_q[MUL_LATENCY]) begin
+          if (freq_valid_q[FREQ_LATENCY-1]) begin
             state <= ST_IDLE;
           end
         end
@@ -313,16 +313,18 @@ module ck_chest
     end
   end
 
+  // Hold the phase at the band edge between passes rather than loading it on
+  // the LS2 report, which keeps the symbol decode out of the phase adders.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q[0] <= '0;
       phase_q[1] <= '0;
-    end else if (start_ls2) begin
-      phase_q[0] <= phase_start;
-      phase_q[1] <= phase_start - alpha;
     end else if (req_valid) begin
       phase_q[0] <= phase_q[0] - (alpha << 1);
       phase_q[1] <= phase_q[1] - (alpha << 1);
+    end else begin
+      phase_q[0] <= phase_start;
+      phase_q[1] <= phase_start - alpha;
     end
   end
 
@@ -493,36 +495,37 @@ module ck_chest
     if (!rst_n) begin
       freq_valid_q <= '0;
     end else begin
-      freq_valid_q <= {freq_valid_q[MUL_LATENCY-1:0], state == ST_FREQ && angle_valid};
+      freq_valid_q <= {freq_valid_q[FREQ_LATENCY-2:0], state == ST_FREQ && angle_valid};
     end
   end
 
-  always_ff @(posedge clk) begin
-    theta_q <= angle;
-    freq_scale_q <= ctx.cp_long ? FREQ_SCALE_CP_LONG : FREQ_SCALE_CP_SHORT;
-  end
+  // The product's rounding constant rides in the sum.
+  assign freq_scale = ctx.cp_long ? FREQ_SCALE_CP_LONG : FREQ_SCALE_CP_SHORT;
 
-  ck_mul #(
-      .A_W(ANGLE_W),
-      .B_W(FREQ_SCALE_W)
+  ck_chest_dot #(
+      .NUM_TERMS(1),
+      .A_W      (ANGLE_W),
+      .B_W      (FREQ_SCALE_W),
+      .SUM_W    (FREQ_PROD_W),
+      .ADDEND   (FREQ_ROUND)
   ) u_freq_mul (
       .clk(clk),
-      .a  (theta_q),
-      .b  (freq_scale_q),
-      .p  (freq_prod)
+      .a  ('{angle}),
+      .b  ('{freq_scale}),
+      .sum(freq_prod)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corr_valid <= 1'b0;
     end else begin
-      corr_valid <= freq_valid_q[MUL_LATENCY];
+      corr_valid <= freq_valid_q[FREQ_LATENCY-1];
     end
   end
 
   always_ff @(posedge clk) begin
     corr.pkt   <= pass_pkt;
-    corr.delta <= (freq_prod + FREQ_ROUND) >>> FREQ_SHIFT;
+    corr.delta <= freq_prod >>> FREQ_SHIFT;
   end
 
   // Report the finished estimate

@@ -44,6 +44,9 @@ module ck_chest_antenna
   localparam int unsigned WINDOW_PAIRS = SMOOTH_HALF + 1;
   localparam int unsigned WINDOW_BINS = 2 * SMOOTH_HALF + 1;
   localparam int unsigned WORD_W = $bits(chan_t) * 2;
+  localparam logic [SUM_TERM_W-1:0] TERM_ROUND = SUM_TERM_W'(1) << (TERM_SHIFT - 1);
+  localparam logic [ROT_PROD_W-1:0] ROT_ROUND = ROT_PROD_W'(1) << (ROT_SHIFT - 1);
+  localparam logic [BACK_PROD_W-1:0] BACK_ROUND = BACK_PROD_W'(1) << (ROT_SHIFT - 1);
 
   // Complex values of this datapath
   typedef struct packed {
@@ -136,24 +139,38 @@ module ck_chest_antenna
 
   for (genvar e = 0; e < 2; e++) begin : g_lane
     // Multiply by the conjugate of the earlier estimate
-    ck_cmul #(
-        .A_W(PROD_W),
-        .B_W(EST_W)
-    ) u_sum_cmul (
-        .clk   (clk),
-        .conj_b(1'b1),
-        .a_re  (oper_a_q[e].re),
-        .a_im  (oper_a_q[e].im),
-        .b_re  (oper_b_q[e].re),
-        .b_im  (oper_b_q[e].im),
-        .p_re  (sum_re[e]),
-        .p_im  (sum_im[e])
+    // The term's rounding constant rides in the sum.
+    ck_chest_dot #(
+        .NUM_TERMS(2),
+        .A_W      (PROD_W),
+        .B_W      (EST_W),
+        .SUM_W    (SUM_TERM_W),
+        .ADDEND   (TERM_ROUND)
+    ) u_sum_re (
+        .clk(clk),
+        .a  ('{oper_a_q[e].re, oper_a_q[e].im}),
+        .b  ('{oper_b_q[e].re, oper_b_q[e].im}),
+        .sum(sum_re[e])
+    );
+
+    ck_chest_dot #(
+        .NUM_TERMS(2),
+        .A_W      (PROD_W),
+        .B_W      (EST_W),
+        .SUM_W    (SUM_TERM_W),
+        .NEGATE   (2'b10),
+        .ADDEND   (TERM_ROUND)
+    ) u_sum_im (
+        .clk(clk),
+        .a  ('{oper_a_q[e].im, oper_a_q[e].re}),
+        .b  ('{oper_b_q[e].re, oper_b_q[e].im}),
+        .sum(sum_im[e])
     );
 
     always_ff @(posedge clk) begin
       if (term_valid[e]) begin
-        term_re[e] <= round_term(sum_re[e]);
-        term_im[e] <= round_term(sum_im[e]);
+        term_re[e] <= TERM_W'(sum_re[e] >>> TERM_SHIFT);
+        term_im[e] <= TERM_W'(sum_im[e] >>> TERM_SHIFT);
       end else begin
         term_re[e] <= '0;
         term_im[e] <= '0;
@@ -161,23 +178,37 @@ module ck_chest_antenna
     end
 
     // Remove the phase slope
-    ck_cmul #(
-        .A_W(EST_W),
-        .B_W(COS_W)
-    ) u_rot_cmul (
-        .clk   (clk),
-        .conj_b(1'b0),
-        .a_re  (est_q[e].re),
-        .a_im  (est_q[e].im),
-        .b_re  (rot_cos[e]),
-        .b_im  (rot_sin[e]),
-        .p_re  (rot_re[e]),
-        .p_im  (rot_im[e])
+    ck_chest_dot #(
+        .NUM_TERMS(2),
+        .A_W      (EST_W),
+        .B_W      (COS_W),
+        .SUM_W    (ROT_PROD_W),
+        .NEGATE   (2'b10),
+        .ADDEND   (ROT_ROUND)
+    ) u_rot_re (
+        .clk(clk),
+        .a  ('{est_q[e].re, est_q[e].im}),
+        .b  ('{rot_cos[e], rot_sin[e]}),
+        .sum(rot_re[e])
     );
 
-    assign flat[e].re   = FLAT_W'((rot_re[e] + (ROT_PROD_W'(1) <<< (ROT_SHIFT - 1))) >>> ROT_SHIFT);
-    assign flat[e].im   = FLAT_W'((rot_im[e] + (ROT_PROD_W'(1) <<< (ROT_SHIFT - 1))) >>> ROT_SHIFT);
-    assign flat_fits[e] = fits_flat(rot_re[e]) && fits_flat(rot_im[e]);
+    ck_chest_dot #(
+        .NUM_TERMS(2),
+        .A_W      (EST_W),
+        .B_W      (COS_W),
+        .SUM_W    (ROT_PROD_W),
+        .ADDEND   (ROT_ROUND)
+    ) u_rot_im (
+        .clk(clk),
+        .a  ('{est_q[e].re, est_q[e].im}),
+        .b  ('{rot_sin[e], rot_cos[e]}),
+        .sum(rot_im[e])
+    );
+
+    assign flat[e].re   = FLAT_W'(rot_re[e] >>> ROT_SHIFT);
+    assign flat[e].im   = FLAT_W'(rot_im[e] >>> ROT_SHIFT);
+    assign flat_fits[e] = fits_flat(rot_re[e][ROT_PROD_W-1:ROT_SHIFT+FLAT_W-1])
+        && fits_flat(rot_im[e][ROT_PROD_W-1:ROT_SHIFT+FLAT_W-1]);
   end
 
   // Shift the derotated pairs through the window
@@ -225,23 +256,36 @@ module ck_chest_antenna
     );
 
     // Restore the phase slope
-    ck_cmul #(
-        .A_W(FLAT_W),
-        .B_W(COS_W)
-    ) u_back_cmul (
-        .clk   (clk),
-        .conj_b(1'b1),
-        .a_re  (smooth_re[e]),
-        .a_im  (smooth_im[e]),
-        .b_re  (back_cos[e]),
-        .b_im  (back_sin[e]),
-        .p_re  (back_re[e]),
-        .p_im  (back_im[e])
+    ck_chest_dot #(
+        .NUM_TERMS(2),
+        .A_W      (FLAT_W),
+        .B_W      (COS_W),
+        .SUM_W    (BACK_PROD_W),
+        .ADDEND   (BACK_ROUND)
+    ) u_back_re (
+        .clk(clk),
+        .a  ('{smooth_re[e], smooth_im[e]}),
+        .b  ('{back_cos[e], back_sin[e]}),
+        .sum(back_re[e])
+    );
+
+    ck_chest_dot #(
+        .NUM_TERMS(2),
+        .A_W      (FLAT_W),
+        .B_W      (COS_W),
+        .SUM_W    (BACK_PROD_W),
+        .NEGATE   (2'b10),
+        .ADDEND   (BACK_ROUND)
+    ) u_back_im (
+        .clk(clk),
+        .a  ('{smooth_im[e], smooth_re[e]}),
+        .b  ('{back_cos[e], back_sin[e]}),
+        .sum(back_im[e])
     );
 
     always_ff @(posedge clk) begin
-      final_pair[e].re <= round_back(back_re[e]);
-      final_pair[e].im <= round_back(back_im[e]);
+      final_pair[e].re <= clip_back(back_re[e]);
+      final_pair[e].im <= clip_back(back_im[e]);
     end
   end
 
@@ -310,37 +354,32 @@ module ck_chest_antenna
     );
   endfunction
 
-  // Round a phase-sum product half up to the term width
-  function automatic logic signed [TERM_W-1:0] round_term(
-      input logic signed [SUM_TERM_W-1:0] value);
-    return TERM_W'((value + (SUM_TERM_W'(1) <<< (TERM_SHIFT - 1))) >>> TERM_SHIFT);
-  endfunction
-
-  // Round the restored value half up and saturate to the channel width
-  function automatic logic signed [CHAN_W-1:0] round_back(
+  // Drop the rotation fraction of a restored value and saturate
+  function automatic logic signed [CHAN_W-1:0] clip_back(
       input logic signed [BACK_PROD_W-1:0] value);
-    logic signed [BACK_PROD_W-ROT_SHIFT-1:0] rounded;
+    logic signed [BACK_PROD_W-ROT_SHIFT-1:0] shifted;
     logic [BACK_PROD_W-ROT_SHIFT-CHAN_W:0] top;
-    rounded = (BACK_PROD_W - ROT_SHIFT)'((value + (BACK_PROD_W'(1) <<< (ROT_SHIFT - 1)))
-        >>> ROT_SHIFT);
-    top = rounded[BACK_PROD_W-ROT_SHIFT-1:CHAN_W-1];
+    shifted = (BACK_PROD_W - ROT_SHIFT)'(value >>> ROT_SHIFT);
+    top = shifted[BACK_PROD_W-ROT_SHIFT-1:CHAN_W-1];
     if (top == '0 || top == '1) begin
-      return $signed(rounded[CHAN_W-1:0]);
+      return $signed(shifted[CHAN_W-1:0]);
     end
-    return rounded[BACK_PROD_W-ROT_SHIFT-1] ? $signed(
+    return shifted[BACK_PROD_W-ROT_SHIFT-1] ? $signed(
         {1'b1, {(CHAN_W - 1) {1'b0}}}
     ) : $signed(
         {1'b0, {(CHAN_W - 1) {1'b1}}}
     );
   endfunction
 
-  // Check that a derotated value fits the window width
-  function automatic logic fits_flat(input logic signed [ROT_PROD_W-1:0] value);
-    logic [ROT_PROD_W-ROT_SHIFT-FLAT_W:0] top;
-    top = $unsigned((ROT_PROD_W - ROT_SHIFT - FLAT_W + 1)'((value + (ROT_PROD_W'(1) <<< (ROT_SHIFT - 1)))
-        >>> (ROT_SHIFT + FLAT_W - 1)));
+  // Check that the bits above a derotated value are its sign
+  function automatic logic fits_flat(input logic [ROT_PROD_W-ROT_SHIFT-FLAT_W:0] top);
     return top == '0 || top == '1;
   endfunction
+
+  // Parameter checks
+  if (SMOOTH_HALF % 2 != 0) begin : g_half_check
+    $error("ck_chest_antenna: the window of pairs needs an even half-width");
+  end
 
   // Rotation never grows the estimate past the window width
   for (genvar e = 0; e < 2; e++) begin : g_checks

@@ -17,26 +17,14 @@ module ck_chest_fir
   localparam int unsigned NUM_TAPS = SMOOTH_HALF + 1;
   localparam int unsigned CENTER = SMOOTH_HALF;
   localparam int unsigned PAIR_W = IN_W + 1;
-  localparam int unsigned PROD_W = PAIR_W + SMOOTH_TAP_W;
-  localparam int unsigned HALF_SUM_W = PROD_W + 1;
-  localparam int unsigned SUM_W = PROD_W + 3;
-  localparam int unsigned TAP_FRAC_W = SMOOTH_TAP_W - 2;
-  localparam int unsigned ROUND_SHIFT = TAP_FRAC_W;
-  localparam int unsigned ROUNDED_W = SUM_W - ROUND_SHIFT;
-  localparam logic signed [HALF_SUM_W-1:0] ROUND_HALF = HALF_SUM_W'(1) <<< (ROUND_SHIFT - 1);
+  localparam int unsigned SUM_W = 32;
+  localparam int unsigned ROUNDED_W = SUM_W - SMOOTH_TAP_FRAC;
+  localparam logic [SUM_W-1:0] ROUND_HALF = SUM_W'(1) << (SMOOTH_TAP_FRAC - 1);
 
   logic signed [PAIR_W-1:0] pair_re_q[NUM_TAPS];
   logic signed [PAIR_W-1:0] pair_im_q[NUM_TAPS];
-  logic signed [PROD_W-1:0] prod_re[NUM_TAPS];
-  logic signed [PROD_W-1:0] prod_im[NUM_TAPS];
-  logic signed [HALF_SUM_W-1:0] low_re_q;
-  logic signed [HALF_SUM_W-1:0] low_im_q;
-  logic signed [HALF_SUM_W-1:0] high_re_q;
-  logic signed [HALF_SUM_W-1:0] high_im_q;
-  logic signed [HALF_SUM_W-1:0] edge_re_q;
-  logic signed [HALF_SUM_W-1:0] edge_im_q;
-  logic signed [ROUNDED_W-1:0] rounded_re_q;
-  logic signed [ROUNDED_W-1:0] rounded_im_q;
+  logic signed [SUM_W-1:0] sum_re;
+  logic signed [SUM_W-1:0] sum_im;
 
   // Fold the window around its centre
   always_ff @(posedge clk) begin
@@ -48,51 +36,40 @@ module ck_chest_fir
     end
   end
 
-  // Weight each folded pair
-  for (genvar j = 0; j < NUM_TAPS; j++) begin : g_tap
-    ck_mul #(
-        .A_W(PAIR_W),
-        .B_W(SMOOTH_TAP_W)
-    ) u_mul_re (
-        .clk(clk),
-        .a  (pair_re_q[j]),
-        .b  (coef[j]),
-        .p  (prod_re[j])
-    );
+  // Weight and sum the folded pairs
+  // The rounding constant rides in the sum, so the last stage only clips.
+  ck_chest_dot #(
+      .NUM_TERMS (NUM_TAPS),
+      .A_W       (PAIR_W),
+      .B_W       (SMOOTH_TAP_W),
+      .SUM_W     (SUM_W),
+      .ADDEND    (ROUND_HALF),
+      .SPLIT_TREE(1'b1)
+  ) u_dot_re (
+      .clk(clk),
+      .a  (pair_re_q),
+      .b  (coef),
+      .sum(sum_re)
+  );
 
-    ck_mul #(
-        .A_W(PAIR_W),
-        .B_W(SMOOTH_TAP_W)
-    ) u_mul_im (
-        .clk(clk),
-        .a  (pair_im_q[j]),
-        .b  (coef[j]),
-        .p  (prod_im[j])
-    );
-  end
+  ck_chest_dot #(
+      .NUM_TERMS (NUM_TAPS),
+      .A_W       (PAIR_W),
+      .B_W       (SMOOTH_TAP_W),
+      .SUM_W     (SUM_W),
+      .ADDEND    (ROUND_HALF),
+      .SPLIT_TREE(1'b1)
+  ) u_dot_im (
+      .clk(clk),
+      .a  (pair_im_q),
+      .b  (coef),
+      .sum(sum_im)
+  );
 
-  // Sum the weighted pairs in two levels
-  // The rounding constant rides on the edge tap, so the last stage only clips.
+  // Drop the tap fraction and saturate
   always_ff @(posedge clk) begin
-    low_re_q  <= HALF_SUM_W'(prod_re[0]) + HALF_SUM_W'(prod_re[1]);
-    low_im_q  <= HALF_SUM_W'(prod_im[0]) + HALF_SUM_W'(prod_im[1]);
-    high_re_q <= HALF_SUM_W'(prod_re[2]) + HALF_SUM_W'(prod_re[3]);
-    high_im_q <= HALF_SUM_W'(prod_im[2]) + HALF_SUM_W'(prod_im[3]);
-    edge_re_q <= HALF_SUM_W'(prod_re[4]) + ROUND_HALF;
-    edge_im_q <= HALF_SUM_W'(prod_im[4]) + ROUND_HALF;
-  end
-
-  always_ff @(posedge clk) begin
-    rounded_re_q <= ROUNDED_W'((SUM_W'(low_re_q) + SUM_W'(high_re_q) + SUM_W'(edge_re_q))
-        >>> ROUND_SHIFT);
-    rounded_im_q <= ROUNDED_W'((SUM_W'(low_im_q) + SUM_W'(high_im_q) + SUM_W'(edge_im_q))
-        >>> ROUND_SHIFT);
-  end
-
-  // Saturate
-  always_ff @(posedge clk) begin
-    out_re <= saturate(rounded_re_q);
-    out_im <= saturate(rounded_im_q);
+    out_re <= saturate(ROUNDED_W'(sum_re >>> SMOOTH_TAP_FRAC));
+    out_im <= saturate(ROUNDED_W'(sum_im >>> SMOOTH_TAP_FRAC));
   end
 
   function automatic logic signed [RESULT_W-1:0] saturate(input logic signed [ROUNDED_W-1:0] value);
@@ -107,10 +84,5 @@ module ck_chest_fir
         {1'b0, {(RESULT_W - 1) {1'b1}}}
     );
   endfunction
-
-  // Parameter checks
-  if (SMOOTH_HALF != 4) begin : g_half_check
-    $error("ck_chest_fir: the sum tree is built for half-width 4");
-  end
 
 endmodule

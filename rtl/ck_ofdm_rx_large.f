@@ -34,6 +34,7 @@ rtl/ck_fft_final.sv
 rtl/ck_fft.sv
 rtl/ck_bin_store.sv
 rtl/ck_chest_angle.sv
+rtl/ck_chest_dot.sv
 rtl/ck_chest_fir.sv
 rtl/ck_chest_antenna.sv
 rtl/ck_chest_pilot_queue.sv

@@ -120,8 +120,9 @@ package ck_pkg;
   } ck_timing_par_t;
 
   // Channel estimator settings
-  localparam int unsigned SMOOTH_HALF = 4;
-  localparam int unsigned SMOOTH_TAP_W = 10;
+  localparam int unsigned SMOOTH_HALF = 8;
+  localparam int unsigned SMOOTH_TAP_W = 12;
+  localparam int unsigned SMOOTH_TAP_FRAC = 10;
 
   typedef logic [SMOOTH_HALF:0][SMOOTH_TAP_W-1:0] ck_smooth_set_t;
 

@@ -38,7 +38,7 @@ module ck_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_TRACK = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_EQ = 12'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_SMOOTH = 12'h038;
-  localparam logic [APB_ADDR_W-1:0] ADDR_SMOOTH_TAP = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SMOOTH_TAP = 12'h180;
   localparam logic [APB_ADDR_W-1:0] ADDR_DET0 = 12'h0C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_DET1 = 12'h0C4;
   localparam logic [APB_ADDR_W-1:0] ADDR_RES_COARSE = 12'h100;
@@ -63,7 +63,9 @@ module ck_regs
   localparam int unsigned QPSK_PER_WORD = 16;
   localparam int unsigned QPSK_WORDS = FFT_N / QPSK_PER_WORD;
   localparam int unsigned SMOOTH_SETS = SMOOTH_HALF + 1;
-  localparam int unsigned SMOOTH_REGS = SMOOTH_SETS * SMOOTH_SETS;
+  localparam int unsigned TAP_NUMBER_W = 4;
+  localparam int unsigned TAP_SET_W = 4;
+  localparam int unsigned TAP_INDEX_W = TAP_SET_W + TAP_NUMBER_W;
 
   // Counters
   localparam int unsigned CNT_W = 32;
@@ -104,13 +106,17 @@ module ck_regs
   localparam logic [7:0] RESET_OUT_SCALE = 8'd45;
   localparam logic [7:0] RESET_WEIGHT_SCALE = 8'd16;
 
-  // Flat smoothing windows of up to seven taps, each set summing to 256
+  // Low-pass smoothing windows, one set per half-width, each summing to 1024
   localparam ck_smooth_set_t [SMOOTH_HALF:0] RESET_SMOOTH_TAPS = '{
-    '{10'd0, 10'd36, 10'd36, 10'd36, 10'd40},
-    '{10'd0, 10'd36, 10'd36, 10'd36, 10'd40},
-    '{10'd0, 10'd0, 10'd51, 10'd51, 10'd52},
-    '{10'd0, 10'd0, 10'd0, 10'd85, 10'd86},
-    '{10'd0, 10'd0, 10'd0, 10'd0, 10'd256}
+    '{-12'sd64, -12'sd19, 12'sd21, 12'sd56, 12'sd85, 12'sd107, 12'sd124, 12'sd134, 12'sd136},
+    '{12'sd0, -12'sd68, -12'sd11, 12'sd38, 12'sd79, 12'sd112, 12'sd135, 12'sd149, 12'sd156},
+    '{12'sd0, 12'sd0, -12'sd68, 12'sd4, 12'sd64, 12'sd112, 12'sd146, 12'sd167, 12'sd174},
+    '{12'sd0, 12'sd0, 12'sd0, -12'sd60, 12'sd31, 12'sd103, 12'sd155, 12'sd186, 12'sd194},
+    '{12'sd0, 12'sd0, 12'sd0, 12'sd0, -12'sd27, 12'sd78, 12'sd154, 12'sd200, 12'sd214},
+    '{12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd56, 12'sd146, 12'sd201, 12'sd218},
+    '{12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd178, 12'sd218, 12'sd232},
+    '{12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd340, 12'sd344},
+    '{12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd1024}
   };
 
   localparam ck_ctx_t RESET_CTX = '{
@@ -192,7 +198,11 @@ module ck_regs
   logic [5:0] long_index;
   logic [4:0] qpsk_index;
   logic [PILOT_IDX_W-1:0] pilot_index;
-  logic [APB_ADDR_W-3:0] tap_index;
+  logic [TAP_INDEX_W-1:0] tap_offset;
+  logic [TAP_SET_W-1:0] tap_set;
+  logic [TAP_NUMBER_W-1:0] tap_number;
+  logic tap_writable;
+  logic [SMOOTH_TAP_W-1:0] tap_read;
   logic [3:0] counter_index;
   logic [APB_DATA_W-1:0] read_data;
   logic staged_ok;
@@ -205,7 +215,6 @@ module ck_regs
   logic [NUM_COUNTERS-1:0] counter_event;
   logic [NUM_COUNTERS-1:0] counter_clear;
   logic [COUNTER_SLOTS-1:0][CNT_W-1:0] counter_read;
-  logic [31:0][SMOOTH_TAP_W-1:0] tap_read;
 
   // Merge write strobes into a register word
   function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_value,
@@ -217,15 +226,6 @@ module ck_regs
           old_value[byte_index*8+:8];
     end
     return merged;
-  endfunction
-
-  // Split a smoothing tap register index
-  function automatic logic [2:0] tap_set(input logic [APB_ADDR_W-3:0] index);
-    return 3'(index / (APB_ADDR_W - 2)'(SMOOTH_SETS));
-  endfunction
-
-  function automatic logic [2:0] tap_number(input logic [APB_ADDR_W-3:0] index);
-    return 3'(index % (APB_ADDR_W - 2)'(SMOOTH_SETS));
   endfunction
 
   // Check a used bin index
@@ -323,7 +323,10 @@ module ck_regs
   assign long_index = 6'(word - ADDR_LONG_BASE[APB_ADDR_W-1:2]);
   assign qpsk_index = 5'(word - ADDR_QPSK_BASE[APB_ADDR_W-1:2]);
   assign pilot_index = PILOT_IDX_W'(word - ADDR_PILOT_BASE[APB_ADDR_W-1:2]);
-  assign tap_index = word - ADDR_SMOOTH_TAP[APB_ADDR_W-1:2];
+  assign tap_offset = TAP_INDEX_W'(word - ADDR_SMOOTH_TAP[APB_ADDR_W-1:2]);
+  assign tap_set = tap_offset[TAP_INDEX_W-1:TAP_NUMBER_W];
+  assign tap_number = tap_offset[TAP_NUMBER_W-1:0];
+  assign tap_writable = tap_number <= tap_set;
   assign counter_index = 4'(word - ADDR_CNT_BASE[APB_ADDR_W-1:2]);
 
   // Decode the address
@@ -333,7 +336,8 @@ module ck_regs
   assign is_pilot = address >= ADDR_PILOT_BASE && address < ADDR_PILOT_BASE + APB_ADDR_W'(NUM_PILOTS * 4);
   assign is_table = is_short || is_long || is_qpsk || is_pilot;
   assign is_smooth_tap = address >= ADDR_SMOOTH_TAP &&
-      address < ADDR_SMOOTH_TAP + APB_ADDR_W'(SMOOTH_REGS * 4);
+      address < ADDR_SMOOTH_TAP + APB_ADDR_W'(SMOOTH_SETS << (TAP_NUMBER_W + 2)) &&
+      tap_number <= TAP_NUMBER_W'(SMOOTH_HALF);
   assign is_counter = address >= ADDR_CNT_BASE && address < ADDR_CNT_BASE + APB_ADDR_W'(NUM_COUNTERS * 4) &&
       !(address >= ADDR_CNT_BASE + APB_ADDR_W'(CNT_MISMATCH * 4 + 4) &&
         address < ADDR_CNT_BASE + APB_ADDR_W'(CNT_SAT_BASE * 4));
@@ -479,10 +483,16 @@ module ck_regs
             det_q.fall_timeout <= value[27:16];
           end
           default: begin
-            if (is_smooth_tap) begin
+            if (is_smooth_tap && tap_writable) begin
               logic [APB_DATA_W-1:0] value;
-              value = merge(APB_DATA_W'(tap_read[5'(tap_index)]), write_data, write_strobe);
-              staged_q.chest.smooth_taps[tap_set(tap_index)][tap_number(tap_index)] <= value[SMOOTH_TAP_W-1:0];
+              value = merge(APB_DATA_W'(tap_read), write_data, write_strobe);
+              for (int set = 0; set < SMOOTH_SETS; set++) begin
+                for (int tap = 0; tap <= set; tap++) begin
+                  if (tap_set == TAP_SET_W'(set) && tap_number == TAP_NUMBER_W'(tap)) begin
+                    staged_q.chest.smooth_taps[set][tap] <= value[SMOOTH_TAP_W-1:0];
+                  end
+                end
+              end
             end
           end
         endcase
@@ -645,8 +655,10 @@ module ck_regs
     counter_read[NUM_COUNTERS-1:0] = counter_q;
     tap_read = '0;
     for (int set = 0; set < SMOOTH_SETS; set++) begin
-      for (int tap = 0; tap < SMOOTH_SETS; tap++) begin
-        tap_read[set*SMOOTH_SETS+tap] = staged_q.chest.smooth_taps[set][tap];
+      for (int tap = 0; tap <= set; tap++) begin
+        if (tap_set == TAP_SET_W'(set) && tap_number == TAP_NUMBER_W'(tap)) begin
+          tap_read = staged_q.chest.smooth_taps[set][tap];
+        end
       end
     end
   end
@@ -682,7 +694,7 @@ module ck_regs
         if (is_counter) begin
           read_data = counter_read[counter_index];
         end else if (is_smooth_tap) begin
-          read_data = APB_DATA_W'(tap_read[5'(tap_index)]);
+          read_data = APB_DATA_W'(tap_read);
         end else if (is_short) begin
           read_data = short_q[short_index*CODES_PER_WORD+:CODES_PER_WORD];
         end else if (is_long) begin

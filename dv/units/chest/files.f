@@ -9,6 +9,7 @@ rtl/ck_ram_1r1w.sv
 rtl/ck_ram_1p.sv
 rtl/ck_chest_pilot_queue.sv
 rtl/ck_bin_store.sv
+rtl/ck_chest_dot.sv
 rtl/ck_chest_fir.sv
 rtl/ck_chest_angle.sv
 rtl/ck_chest_antenna.sv

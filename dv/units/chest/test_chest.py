@@ -1,4 +1,4 @@
-"""Bin store and channel estimator tests against the fixed-point and floating models."""
+"""Bin store and channel estimator tests against the reference model."""
 
 import os
 from dataclasses import dataclass, field
@@ -8,17 +8,23 @@ import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge, Timer
 
-import chest_fixed as fx
-import chest_float as fl
+from ck_model import bin_store, chest, fft
+from ck_model.chest import ChestSettings
 
 KIND_LS1, KIND_LS2, KIND_DATA = 0, 1, 2
 SYMBOL_CYCLES = {0: 288, 1: 320}
+FFT_N = 512
+PAIRS = FFT_N // 2
+USED_HALF = chest.USED_HALF
+PASS_PAIRS = USED_HALF + 1
+FIRST_PAIR = PAIRS - USED_HALF // 2
 
 # Latencies stated in the channel estimator's timing table, from sym_ready
 FIRST_RAW_WRITE = 5
 LAST_RAW_WRITE = 205
-LAST_FINAL_WRITE = 221
-DONE_AT = 222
+FIRST_FINAL_WRITE = 23
+LAST_FINAL_WRITE = 223
+DONE_AT = 224
 CORR_AT = 238
 ALPHA_AT = 235
 SYM_READY_AFTER_LAST = 2
@@ -54,37 +60,116 @@ class Scenario:
 
     @property
     def pilot_mask(self):
-        mask = np.zeros(fx.FFT_N, np.int64)
+        mask = np.zeros(FFT_N, np.int64)
         for n, _ in self.pilot_table:
             mask[n] = 1
         return mask
 
 
+def pass_bins():
+    """Signed bins of the pass, two per pair, in the order they are read."""
+    return [2 * c - USED_HALF + e for c in range(PASS_PAIRS) for e in range(2)]
+
+
+def pass_pairs():
+    return [(FIRST_PAIR + c) % PAIRS for c in range(PASS_PAIRS)]
+
+
+def fft_order():
+    """Pair numbers k in the order the FFT delivers them."""
+    return [int(k) for k in fft.bitrev(np.arange(PAIRS), 8)]
+
+
+def pilot_copies(y_re, y_im, pilot_mask, pilot_table):
+    """Pilots of one symbol in the bin store's copy order: (entry, per-antenna (re, im))."""
+    bins = [n for n, _ in pilot_table]
+    out = []
+    for entry in bin_store.pilot_order(pilot_mask, bins):
+        n = bins[entry]
+        out.append((entry, [(int(y_re[a][n]), int(y_im[a][n])) for a in range(len(y_re))]))
+    return out
+
+
+class Estimate:
+    """Reference model result of one packet, indexed by antenna and signed bin."""
+
+    def __init__(self, scenario, setting, ls1, ls2):
+        settings = ChestSettings(smooth_en=setting["smooth_en"], smooth_taps=np.asarray(setting["taps"]),
+                                 cp_long=setting["cp_long"])
+        mask = (1 << scenario.num_ant) - 1
+        result = chest.estimate(ls1.y_re, ls1.y_im, ls2.y_re, ls2.y_im, scenario.long_qpsk, settings, mask)
+        self.result = result
+        self.alpha = int(result.alpha)
+        self.theta = int(result.theta)
+        self.delta = int(result.delta)
+        bins = pass_bins()
+        self.raw = [{k: (int(result.raw_re[a, k % FFT_N]), int(result.raw_im[a, k % FFT_N])) for k in bins}
+                    for a in range(scenario.num_ant)]
+        self.final = [{k: (int(result.h_re[a, k % FFT_N]), int(result.h_im[a, k % FFT_N])) for k in bins}
+                      for a in range(scenario.num_ant)]
+        for a in range(scenario.num_ant):
+            for k in (0, USED_HALF + 1):
+                self.raw[a][k] = self.final[a][k] = (0, 0)
+
+    def pilot_estimates(self, pilot_table):
+        """Pilot estimates in write order (ascending signed bin) as (entry, per-antenna values)."""
+        entry_of = {n: j for j, (n, _) in enumerate(pilot_table)}
+        out = []
+        for k in pass_bins():
+            n = k % FFT_N
+            if k not in (0, USED_HALF + 1) and n in entry_of:
+                out.append((entry_of[n], [self.final[a][k] for a in range(len(self.final))]))
+        return out
+
+
+def float_estimate(long_qpsk, ls1, ls2, taps, remove_slope=True):
+    """Floating-point least squares, average and smoothing between slope removal and restore."""
+    codes = np.asarray(long_qpsk)
+    conj_sign = (1 - 2 * (codes & 1)) - 1j * (1 - 2 * ((codes >> 1) & 1))
+    raw = (ls1.y_re + 1j * ls1.y_im) * conj_sign / 2
+    average = (2 * raw - (ls2.y_re + 1j * ls2.y_im) * conj_sign) / 4
+    used = chest.used_bins()
+    adjacent = used[:-1][used[:-1] + 1 == used[1:]]
+    total = np.sum(raw[:, (adjacent + 1) % FFT_N] * np.conj(raw[:, adjacent % FFT_N]))
+    alpha = np.angle(total) / (2 * np.pi) if remove_slope else 0.0
+    rotation = np.exp(-2j * np.pi * alpha * used)
+    flat = average[:, used % FFT_N] * rotation
+    widths = chest.half_width(used)
+    weights = np.asarray(taps, float) / chest.TAP_ONE
+    out = np.zeros_like(average)
+    for index, (k, h) in enumerate(zip(used, widths)):
+        total = weights[h, 0] * flat[:, index]
+        for j in range(1, h + 1):
+            total = total + weights[h, j] * (flat[:, index - j] + flat[:, index + j])
+        out[:, k % FFT_N] = total / rotation[index]
+    return out
+
+
 def default_taps():
-    """Raised-cosine windows shortened per half-width, normalized to 256."""
-    taps = np.zeros((fx.SMOOTH_HALF + 1, fx.SMOOTH_HALF + 1), np.int64)
-    for h in range(fx.SMOOTH_HALF + 1):
+    """Raised-cosine windows shortened per half-width, normalized to 1.0."""
+    taps = np.zeros((chest.SMOOTH_HALF + 1, chest.SMOOTH_HALF + 1), np.int64)
+    for h in range(chest.SMOOTH_HALF + 1):
         weights = np.array([np.cos(np.pi * j / (2 * (h + 1))) ** 2 for j in range(h + 1)])
-        scale = 256 / (weights[0] + 2 * weights[1:].sum())
+        scale = chest.TAP_ONE / (weights[0] + 2 * weights[1:].sum())
         taps[h, :h + 1] = np.round(weights * scale)
-        taps[h, 0] = 256 - 2 * taps[h, 1:h + 1].sum()
+        taps[h, 0] = chest.TAP_ONE - 2 * taps[h, 1:h + 1].sum()
     return taps
 
 
 def pilot_table_with_collisions():
     """Sixteen pilots, with an FFT pair (60, 316) and a natural pair (100, 101) both pilots."""
     signed = [-196, -170, -140, -110, -80, -50, -20, -4, 12, 40, 60, 100, 101, 130, 160, 190]
-    table = [(k % fx.FFT_N, (3 * j) % 4) for j, k in enumerate(signed)]
+    table = [(k % FFT_N, (3 * j) % 4) for j, k in enumerate(signed)]
     rng = np.random.default_rng(7)
     order = rng.permutation(len(table))
     return [table[i] for i in order]
 
 
 def channel(delays, gains):
-    n = np.arange(fx.FFT_N)
-    response = np.zeros(fx.FFT_N, complex)
+    n = np.arange(FFT_N)
+    response = np.zeros(FFT_N, complex)
     for delay, gain in zip(delays, gains):
-        response += gain * np.exp(-2j * np.pi * n * delay / fx.FFT_N)
+        response += gain * np.exp(-2j * np.pi * n * delay / FFT_N)
     return response
 
 
@@ -102,7 +187,7 @@ def quantize(values):
 def packet_symbols(rng, scenario, pkt, responses, amplitude, noise, theta_turns, num_data):
     """LS1, LS2 (negated and turned by theta) and data symbols of one packet."""
     x = qpsk_points(scenario.long_qpsk)
-    shape = (scenario.num_ant, fx.FFT_N)
+    shape = (scenario.num_ant, FFT_N)
     exp = int(rng.integers(0, 16))
 
     def noisy(values):
@@ -114,7 +199,7 @@ def packet_symbols(rng, scenario, pkt, responses, amplitude, noise, theta_turns,
     symbols = [Symbol(KIND_LS1, 0, pkt, *quantize(ls1), exp, 0),
                Symbol(KIND_LS2, 0, pkt, *quantize(ls2), exp, 1)]
     for index in range(num_data):
-        data = qpsk_points(rng.integers(0, 4, fx.FFT_N))
+        data = qpsk_points(rng.integers(0, 4, FFT_N))
         values = noisy(amplitude * h * data)
         symbols.append(Symbol(KIND_DATA, index, pkt, *quantize(values), exp, int(rng.integers(0, 2))))
     return symbols
@@ -137,7 +222,7 @@ def write_inputs(directory, scenario):
         words += [0] * (gap - symbol.reset_before) + [1 << 285] * symbol.reset_before
         symbol.reset_cycle = cycle + gap - symbol.reset_before if symbol.reset_before else -1
         cycle += gap
-        for i, k in enumerate(fx.fft_order()):
+        for i, k in enumerate(fft_order()):
             word = 0
             for a in range(scenario.num_ant):
                 for e in range(2):
@@ -148,15 +233,15 @@ def write_inputs(directory, scenario):
             word |= k << 256
             word |= 1 << 264
             word |= int(i == 0) << 265
-            word |= int(i == fx.PAIRS - 1) << 266
+            word |= int(i == PAIRS - 1) << 266
             word |= symbol.kind << 267
             word |= symbol.pkt << 269
             word |= symbol.index << 270
             word |= symbol.exp << 280
             word |= symbol.ovf << 284
             words.append(word)
-        symbol.last_cycle = cycle + fx.PAIRS - 1
-        cycle += fx.PAIRS
+        symbol.last_cycle = cycle + PAIRS - 1
+        cycle += PAIRS
     words += [0] * 700
     Path(directory, "stream.hex").write_text("".join(f"{w:072x}\n" for w in words))
     return len(words)
@@ -179,7 +264,7 @@ def read_write_rows(directory, num_ant):
             word = int(values[3 + a], 16)
             lanes = []
             for e in range(2):
-                lanes.append((fx.wrap(word >> (32 * e), 16), fx.wrap(word >> (32 * e + 16), 16)))
+                lanes.append((wrap_int(word >> (32 * e), 16), wrap_int(word >> (32 * e + 16), 16)))
             words.append(lanes)
         rows.append((cycle, addr, final, words))
     return rows
@@ -257,13 +342,13 @@ def check_bin_store(check, directory, scenario):
                 want = (int(symbol.y_re[a][n]), int(symbol.y_im[a][n]))
                 check.expect(got == want, f"data {key} antenna {a} bin {n}: {got} != {want}")
     for key, count in seen.items():
-        check.expect(count == fx.PAIRS, f"data symbol {key}: {count} pairs read")
+        check.expect(count == PAIRS, f"data symbol {key}: {count} pairs read")
     log(f"bin store: {len(eq_rows)} natural pairs read back")
 
     pil_rows = read_rows(directory, "pil.txt")
     expected = []
     for symbol in scenario.symbols:
-        for entry, values in fx.pilot_copies(symbol.y_re, symbol.y_im, scenario.pilot_mask,
+        for entry, values in pilot_copies(symbol.y_re, symbol.y_im, scenario.pilot_mask,
                                              scenario.pilot_table):
             expected.append((symbol, entry, values))
     check.expect(len(pil_rows) == len(expected), f"{len(pil_rows)} pilot copies for {len(expected)}")
@@ -298,16 +383,14 @@ def check_chest(check, directory, scenario, sym_rows):
     done_rows = read_rows(directory, "done.txt")
     pilh_rows = read_rows(directory, "pilh.txt")
     ch_rows = read_rows(directory, "ch.txt")
-    pairs = fx.pass_pairs()
+    pairs = pass_pairs()
     models = []
     resets = [s.reset_cycle for s in scenario.symbols if s.reset_before]
     complete = 0
     pilh_at = 0
     for number, (position, ls1, ls2) in enumerate(packets_of(scenario)):
         setting = scenario.settings[ls1.pkt]
-        model = fx.ChestModel(scenario.long_qpsk, setting["taps"], setting["smooth_en"], setting["cp_long"])
-        model.ls1(ls1.y_re, ls1.y_im)
-        model.ls2(ls2.y_re, ls2.y_im)
+        model = Estimate(scenario, setting, ls1, ls2)
         models.append(model)
         ls1_ready = sym_rows[position][0]
         ls2_ready = sym_rows[position + 1][0]
@@ -322,16 +405,16 @@ def check_chest(check, directory, scenario, sym_rows):
                       if ls2_ready < r[0] <= min(ls2_ready + LAST_FINAL_WRITE, abort) and r[2]]
         if aborted:
             written = len(final_rows)
-            check.expect(0 < written < fx.PASS_PAIRS, f"packet {number}: {written} final writes before reset")
+            check.expect(0 < written < PASS_PAIRS, f"packet {number}: {written} final writes before reset")
             check.expect(not [r for r in write_rows if abort < r[0] <= abort + 30],
                          f"packet {number}: channel written after reset")
         for label, rows, values, first, last in (
                 ("raw", raw_rows, model.raw, FIRST_RAW_WRITE, LAST_RAW_WRITE),
-                ("final", final_rows, model.final, FIRST_RAW_WRITE + 16, LAST_FINAL_WRITE)):
+                ("final", final_rows, model.final, FIRST_FINAL_WRITE, LAST_FINAL_WRITE)):
             if label == "final" and aborted:
                 pass
             else:
-                check.expect(len(rows) == fx.PASS_PAIRS, f"packet {number}: {len(rows)} {label} writes")
+                check.expect(len(rows) == PASS_PAIRS, f"packet {number}: {len(rows)} {label} writes")
             if rows and not (label == "final" and aborted):
                 start = ls1_ready if label == "raw" else ls2_ready
                 check.expect(rows[0][0] - start == first and rows[-1][0] - start == last,
@@ -340,7 +423,7 @@ def check_chest(check, directory, scenario, sym_rows):
                 check.expect(addr == pairs[c], f"packet {number}: {label} write {c} at pair {addr}")
                 for a in range(scenario.num_ant):
                     for e in range(2):
-                        k = 2 * c - fx.USED_HALF + e
+                        k = 2 * c - USED_HALF + e
                         check.expect(words[a][e] == values[a][k],
                                      f"packet {number} {label} antenna {a} bin {k}: {words[a][e]} != {values[a][k]}")
 
@@ -348,9 +431,9 @@ def check_chest(check, directory, scenario, sym_rows):
         check.expect(len(angles) == (1 if aborted else 2), f"packet {number}: {len(angles)} angles")
         if angles:
             check.expect(angles[0][0] - ls1_ready == ALPHA_AT - 1, f"alpha after {angles[0][0] - ls1_ready}")
-            check.expect(fx.wrap(angles[0][2], 16) == model.alpha, f"alpha {angles[0][2]} != {model.alpha}")
+            check.expect(wrap_int(angles[0][2], 16) == model.alpha, f"alpha {angles[0][2]} != {model.alpha}")
         if len(angles) == 2:
-            check.expect(fx.wrap(angles[1][2], 16) == model.theta, f"theta {angles[1][2]} != {model.theta}")
+            check.expect(wrap_int(angles[1][2], 16) == model.theta, f"theta {angles[1][2]} != {model.theta}")
 
         expected = model.pilot_estimates(scenario.pilot_table)
         if aborted:
@@ -368,7 +451,7 @@ def check_chest(check, directory, scenario, sym_rows):
         corr = [r for r in corr_rows if ls2_ready < r[0] <= ls2_ready + CORR_AT]
         check.expect(len(corr) == 1 and corr[0][0] - ls2_ready == CORR_AT, f"packet {number}: corr {corr}")
         if corr:
-            check.expect(corr[0][1] == ls1.pkt and fx.wrap(corr[0][2], 32) == model.delta,
+            check.expect(corr[0][1] == ls1.pkt and wrap_int(corr[0][2], 32) == model.delta,
                          f"packet {number}: delta {corr[0][2]} != {model.delta}")
 
         got_rows = pilh_rows[pilh_at:pilh_at + len(expected)]
@@ -376,13 +459,13 @@ def check_chest(check, directory, scenario, sym_rows):
         check.expect(len(got_rows) == len(expected), f"packet {number}: {len(got_rows)} pilot estimates")
         compare_pilots(check, scenario, got_rows, expected, ls2_ready)
 
-        reads = [r for r in ch_rows if r[0] > done[0][0]][:fx.PASS_PAIRS] if done else []
-        check.expect(len(reads) == fx.PASS_PAIRS, f"packet {number}: {len(reads)} channel reads")
+        reads = [r for r in ch_rows if r[0] > done[0][0]][:PASS_PAIRS] if done else []
+        check.expect(len(reads) == PASS_PAIRS, f"packet {number}: {len(reads)} channel reads")
         for c, row in enumerate(reads):
             check.expect(row[1] == pairs[c], f"channel read {c} of pair {row[1]}")
             for a in range(scenario.num_ant):
                 for e in range(2):
-                    k = 2 * c - fx.USED_HALF + e
+                    k = 2 * c - USED_HALF + e
                     got = (row[2 + 4 * a + 2 * e], row[3 + 4 * a + 2 * e])
                     check.expect(got == model.final[a][k], f"channel read bin {k}: {got} != {model.final[a][k]}")
         log(f"packet {number}: raw, final, angles, correction, pilots and reads compared")
@@ -401,19 +484,35 @@ def compare_pilots(check, scenario, got_rows, expected, ls2_ready):
 
 def base_scenario(num_ant, seed):
     rng = np.random.default_rng(seed)
-    taps = default_taps()
-    settings = [{"cp_long": 0, "smooth_en": 1, "taps": taps},
-                {"cp_long": 1, "smooth_en": 0, "taps": taps}]
-    scenario = Scenario(num_ant, rng.integers(0, 4, fx.FFT_N), pilot_table_with_collisions(), settings)
+    settings = [{"cp_long": 0, "smooth_en": 1, "taps": chest.reset_taps()},
+                {"cp_long": 1, "smooth_en": 0, "taps": default_taps()}]
+    scenario = Scenario(num_ant, rng.integers(0, 4, FFT_N), pilot_table_with_collisions(), settings)
     return rng, scenario
 
 
 def add_packet(scenario, rng, pkt, responses, amplitude, noise, theta_turns, num_data, lead_gap):
     cp_long = scenario.settings[pkt]["cp_long"]
-    gap = SYMBOL_CYCLES[cp_long] - fx.PAIRS
+    gap = SYMBOL_CYCLES[cp_long] - PAIRS
     symbols = packet_symbols(rng, scenario, pkt, responses, amplitude, noise, theta_turns, num_data)
     scenario.symbols += symbols
     scenario.gaps += [lead_gap] + [gap] * (len(symbols) - 1)
+
+
+def single_tap():
+    taps = np.zeros((chest.SMOOTH_HALF + 1, chest.SMOOTH_HALF + 1), np.int64)
+    taps[:, 0] = chest.TAP_ONE
+    return taps
+
+
+def wrap_int(value, width):
+    """Signed value of the low width bits of an integer of any size."""
+    value = int(value) & ((1 << width) - 1)
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def position_of(scenario, pkt):
+    """Position of the LS1 symbol of a packet."""
+    return next(i for i, s in enumerate(scenario.symbols) if s.kind == KIND_LS1 and s.pkt == pkt)
 
 
 def directory_of():
@@ -437,12 +536,12 @@ async def delay_20_unbiased(dut):
     models = check_chest(check, directory, scenario, sym_rows)
 
     truth = 8000.0 / np.sqrt(2) * np.array(responses)
-    floating = fl.FloatChest(scenario.long_qpsk, scenario.settings[0]["taps"] / 256.0)
     ls1, ls2 = scenario.symbols[0], scenario.symbols[1]
-    estimate = floating.run(ls1.y_re + 1j * ls1.y_im, ls2.y_re + 1j * ls2.y_im)
-    plain = floating.smooth(floating.average, remove_slope=False)
-    used = fl.used_bins()
-    fixed = fl.to_complex(models[0].final)
+    taps = scenario.settings[0]["taps"]
+    estimate = float_estimate(scenario.long_qpsk, ls1, ls2, taps)
+    plain = float_estimate(scenario.long_qpsk, ls1, ls2, taps, remove_slope=False)
+    used = chest.used_bins() % FFT_N
+    fixed = models[0].result.h_re + 1j * models[0].result.h_im
     for a in range(num_ant):
         rtl_error = fixed[a][used] / truth[a][used] - 1
         float_error = estimate[a][used] / truth[a][used] - 1
@@ -453,8 +552,8 @@ async def delay_20_unbiased(dut):
         check.expect(abs(rtl_error.mean()) < 5e-4, f"fixed smoother biased by {abs(rtl_error.mean())}")
         check.expect(np.sqrt(np.mean(abs(rtl_error) ** 2)) < 1e-3, "fixed estimate off the channel")
         check.expect(abs(plain_error.mean()) > 0.05, "smoothing without slope removal shows no bias")
-        slope = -20 / fx.FFT_N * 65536
-        check.expect(abs(fx.wrap(models[0].alpha - round(slope), 16)) <= 2,
+        slope = -20 / FFT_N * 65536
+        check.expect(abs(wrap_int(models[0].alpha - round(slope), 16)) <= 2,
                      f"alpha {models[0].alpha} for a 20-sample delay ({slope:.1f})")
     check.finish()
 
@@ -481,27 +580,30 @@ async def multipath_two_packets(dut):
     models = check_chest(check, directory, scenario, sym_rows)
 
     for model, want, cp_long in ((models[0], theta, 0), (models[1], -0.021, 1)):
-        measured = fx.wrap(model.theta, 16) / 65536
+        measured = wrap_int(model.theta, 16) / 65536
         log(f"rotation per symbol {measured:.5f} turns, applied {want:.5f}")
         check.expect(abs(measured - want) < 2e-3, f"theta {measured} for {want}")
         period = 640 if cp_long else 576
         check.expect(abs(model.delta - want * 2 ** 32 / period) < 2e-3 * 2 ** 32 / period,
                      f"delta {model.delta} for {want}")
 
-    floating = fl.FloatChest(scenario.long_qpsk, scenario.settings[0]["taps"] / 256.0)
     ls1, ls2 = scenario.symbols[0], scenario.symbols[1]
-    estimate = floating.run(ls1.y_re + 1j * ls1.y_im, ls2.y_re + 1j * ls2.y_im)
-    used = fl.used_bins()
-    fixed = fl.to_complex(models[0].final)
+    estimate = float_estimate(scenario.long_qpsk, ls1, ls2, scenario.settings[0]["taps"])
+    used = chest.used_bins() % FFT_N
+    fixed = models[0].result.h_re + 1j * models[0].result.h_im
     for a in range(num_ant):
         scale = np.sqrt(np.mean(abs(estimate[a][used]) ** 2))
         difference = np.sqrt(np.mean(abs(fixed[a][used] - estimate[a][used]) ** 2)) / scale
         log(f"antenna {a}: fixed against floating smoother {difference:.2e}")
         check.expect(difference < 2e-3, f"fixed smoother differs from floating by {difference}")
 
-    average = fl.to_complex(models[1].average)
-    final = fl.to_complex(models[1].final)
-    check.expect(np.array_equal(average, final), "smoothing off changed the average")
+    ls1, ls2 = scenario.symbols[position_of(scenario, 1)], scenario.symbols[position_of(scenario, 1) + 1]
+    average = float_estimate(scenario.long_qpsk, ls1, ls2, single_tap())
+    final = models[1].result.h_re + 1j * models[1].result.h_im
+    worst = np.max(np.abs(final[:, used] - average[:, used]))
+    log(f"smoothing off: final estimate within {worst:.2f} of the floating average")
+    # Two roundings, by one bit and by two, leave at most 0.75 in each part
+    check.expect(worst <= 0.75 * np.sqrt(2) + 1e-9, f"smoothing off moved the average by {worst}")
     check.finish()
 
 
@@ -531,16 +633,16 @@ async def saturation_and_extreme_taps(dut):
     directory = directory_of()
     num_ant = num_antennas(dut)
     rng, scenario = base_scenario(num_ant, 53)
-    taps = np.zeros((fx.SMOOTH_HALF + 1, fx.SMOOTH_HALF + 1), np.int64)
-    for h in range(fx.SMOOTH_HALF + 1):
-        taps[h, 0] = 511
-        taps[h, 1:h + 1] = [(-512 if j % 2 else 300) for j in range(1, h + 1)]
+    taps = np.zeros((chest.SMOOTH_HALF + 1, chest.SMOOTH_HALF + 1), np.int64)
+    for h in range(chest.SMOOTH_HALF + 1):
+        taps[h, 0] = 2047
+        taps[h, 1:h + 1] = [(-2048 if j % 2 else 1200) for j in range(1, h + 1)]
     scenario.settings[0]["taps"] = taps
     responses = [channel([2, 6], [1.0, 0.7j]) for _ in range(num_ant)]
     add_packet(scenario, rng, 0, responses, 15000.0, 30.0, 0.002, 1, 30)
     ls1, ls2 = scenario.symbols[0], scenario.symbols[1]
     for k in (-200, -199, -1, 1, 2, 57, 58, 59, 199, 200):
-        n = k % fx.FFT_N
+        n = k % FFT_N
         code = int(scenario.long_qpsk[n])
         for a in range(num_ant):
             # Full-scale inputs, which saturate the raw estimate where the code is 3
@@ -553,8 +655,8 @@ async def saturation_and_extreme_taps(dut):
     sym_rows = check_bin_store(check, directory, scenario)
     models = check_chest(check, directory, scenario, sym_rows)
     final = models[0].final[0]
-    clipped = sum(1 for k in fx.pass_bins() if abs(final[k][0]) == 32767 or final[k][0] == -32768)
-    raw_clipped = sum(1 for k in fx.pass_bins() if 32767 in models[0].raw[0][k])
+    clipped = sum(1 for k in pass_bins() if abs(final[k][0]) == 32767 or final[k][0] == -32768)
+    raw_clipped = sum(1 for k in pass_bins() if 32767 in models[0].raw[0][k])
     log(f"{clipped} final and {raw_clipped} raw values at full scale")
     check.expect(clipped > 0 and raw_clipped > 0, "no value reached a saturation point")
     check.finish()

@@ -31,7 +31,8 @@ module ck_regs_tb
   output logic [7:0]                plateau_frac,
   output logic [3:0]                short_code0,
   output logic [3:0]                long_code511,
-  output logic [1:0]                qpsk_code511
+  output logic [1:0]                qpsk_code511,
+  output ck_chest_par_t             chest_par
 );
 
   localparam ck_cfg_t CFG = '{num_ant: NUM_ANT};
@@ -82,6 +83,7 @@ module ck_regs_tb
   assign ant_mask = ctx_next.ant_mask;
   assign nc = ctx_next.timing.nc;
   assign backoff = ctx_next.timing.backoff;
+  assign chest_par = ctx_next.chest;
   assign plateau_frac = det_par.plateau_frac;
   assign short_code0 = short_coef[0];
   assign long_code511 = long_coef[FFT_N-1];

@@ -6,10 +6,12 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
+from ck_model import chest
 from regmap import RegisterMap
 
 REGS = RegisterMap()
 NUM_ANT = 1
+TAP_SETS = REGS.SMOOTH_HALF + 1
 
 
 class Apb:
@@ -119,11 +121,10 @@ async def reset_values(dut):
         REGS.REG_RES_SLIPS: 0,
         REGS.REG_CNT_CLEAR: 0,
     }
-    flat_sets = [[256], [86, 85], [52, 51, 51], [40, 36, 36, 36], [40, 36, 36, 36]]
-    for half in range(5):
-        for tap in range(5):
-            taps = flat_sets[half]
-            expected[REGS.REG_SMOOTH_TAP(half, tap)] = taps[tap] if tap < len(taps) else 0
+    reset_taps = chest.reset_taps()
+    for half in range(TAP_SETS):
+        for tap in range(TAP_SETS):
+            expected[REGS.REG_SMOOTH_TAP(half, tap)] = int(reset_taps[half, tap]) & REGS.SMOOTH_TAP_MASK
     for counter in (0, 1, 2, 3, 4, 5, 8, 9, 10, 11):
         expected[REGS.REG_CNT(counter)] = 0
     for address, value in expected.items():
@@ -139,7 +140,10 @@ async def reset_values(dut):
 async def unmapped_and_read_only(dut):
     """Unmapped addresses and writes to read-only registers give pslverr and change nothing."""
     apb = await start(dut)
-    for address in (0x01C, 0x03C, 0x0A4, 0x0C8, 0x120, 0x158, 0x15C, 0x170, 0x420, 0x680, 0x740, 0xFFC, 0x022):
+    unused_tap_words = [REGS.REG_SMOOTH_TAP(h, TAP_SETS) for h in (0, 8)] + [REGS.REG_SMOOTH_TAP(8, 15) + 4]
+    old_tap_words = [0x040, 0x060, 0x0A0]
+    for address in [0x01C, 0x03C, 0x0A4, 0x0C8, 0x120, 0x158, 0x15C, 0x170, 0x17C, 0x420, 0x680, 0x740, 0xFFC,
+                    0x022, 0x182] + unused_tap_words + old_tap_words:
         data, error = await apb.read(address)
         assert error == 1 and data == 0, f"read of unmapped {address:#x}"
         assert await apb.write(address, 0xFFFFFFFF) == 1, f"write of unmapped {address:#x}"
@@ -408,3 +412,44 @@ async def random_readback(dut):
         assert await apb.write(address, value) == 0
         data, _ = await apb.read(address)
         assert data == value & masks[address], f"{address:#x}: wrote {value:#x}, read {data:#x}"
+
+
+def committed_taps(dut):
+    """Tap set h, tap j of the committed settings, as signed integers."""
+    value = int(dut.chest_par.value)
+    taps = [[0] * TAP_SETS for _ in range(TAP_SETS)]
+    for h in range(TAP_SETS):
+        for j in range(TAP_SETS):
+            bits = (value >> ((h * TAP_SETS + j) * 12)) & 0xFFF
+            taps[h][j] = bits - 4096 if bits & 0x800 else bits
+    return taps
+
+
+@cocotb.test()
+async def smoothing_tap_map(dut):
+    """Every tap word lands in its own set and tap; the words past a set's half-width read zero."""
+    apb = await start(dut)
+    rng = random.Random(8)
+    written = [[0] * TAP_SETS for _ in range(TAP_SETS)]
+    for h in range(TAP_SETS):
+        for j in range(TAP_SETS):
+            value = rng.randrange(-2048, 2048)
+            error = await apb.write(REGS.REG_SMOOTH_TAP(h, j), value & 0xFFFFFFFF)
+            assert error == 0, f"tap {h},{j} write gave pslverr"
+            if j <= h:
+                written[h][j] = value
+    for h in range(TAP_SETS):
+        for j in range(TAP_SETS):
+            data, error = await apb.read(REGS.REG_SMOOTH_TAP(h, j))
+            assert error == 0
+            assert data == written[h][j] & REGS.SMOOTH_TAP_MASK, f"tap {h},{j} reads {data:#x}"
+    dut._log.info("every tap word reads back, reserved words read zero")
+
+    # Commit and compare the settings the estimator receives
+    assert committed_taps(dut) == [[int(v) for v in row] for row in chest.reset_taps()]
+    assert await apb.write(REGS.REG_COMMIT, REGS.COMMIT_COMMIT) == 0
+    await ClockCycles(dut.clk, 1)
+    status, _ = await apb.read(REGS.REG_STATUS)
+    assert not status & REGS.STATUS_CFG_ERR
+    assert committed_taps(dut) == written, "committed taps differ from the words written"
+    dut._log.info("committed tap sets match the words written")

@@ -1,0 +1,180 @@
+// Pipelined sum of signed products
+
+module ck_chest_dot #(
+    parameter int unsigned NUM_TERMS = 2,
+    parameter int unsigned A_W = 16,
+    parameter int unsigned B_W = 16,
+    parameter int unsigned SUM_W = 32,
+    parameter logic [NUM_TERMS-1:0] NEGATE = '0,
+    parameter logic [SUM_W-1:0] ADDEND = '0,
+    parameter bit SPLIT_TREE = 1'b0
+) (
+    input  logic                    clk,
+    input  logic signed [  A_W-1:0] a  [NUM_TERMS],
+    input  logic signed [  B_W-1:0] b  [NUM_TERMS],
+    output logic signed [SUM_W-1:0] sum
+);
+
+  localparam int unsigned NUM_ROWS = NUM_TERMS * B_W + 1;
+  localparam int unsigned LOW_W = SUM_W / 2;
+  localparam int unsigned HIGH_W = SUM_W - LOW_W;
+
+  // Count the rows left after each level of 3:2 compression
+  function automatic int unsigned rows_after(input int unsigned rows);
+    return 2 * (rows / 3) + rows % 3;
+  endfunction
+
+  function automatic int unsigned rows_at_level(input int unsigned level);
+    int unsigned rows;
+    rows = NUM_ROWS;
+    for (int unsigned l = 0; l < level; l++) begin
+      rows = rows_after(rows);
+    end
+    return rows;
+  endfunction
+
+  function automatic int unsigned count_levels();
+    int unsigned rows;
+    int unsigned levels;
+    rows   = NUM_ROWS;
+    levels = 0;
+    while (rows > 2) begin
+      rows = rows_after(rows);
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned NUM_LEVELS = count_levels();
+  localparam int unsigned SPLIT_LEVEL = SPLIT_TREE ? (NUM_LEVELS + 1) / 2 : NUM_LEVELS + 1;
+  localparam int unsigned SPLIT_ROWS = rows_at_level(SPLIT_LEVEL);
+
+  // Sum of the constants that keep every row non-negative
+  // One product is its rows plus C. A negated product inverts every row,
+  // which adds one per row, and takes C away.
+  function automatic logic [SUM_W-1:0] row_constant();
+    logic [SUM_W-1:0] product_constant;
+    logic [SUM_W-1:0] total;
+    logic [SUM_W-1:0] one;
+    one = 1;
+    product_constant = '0;
+    for (int unsigned j = 0; j + 1 < B_W; j++) begin
+      product_constant = product_constant - (one << (A_W - 1 + j));
+    end
+    product_constant = product_constant + (one << (B_W - 1));
+    product_constant = product_constant - (one << (A_W + B_W - 2));
+    total = ADDEND;
+    for (int unsigned t = 0; t < NUM_TERMS; t++) begin
+      if (NEGATE[t]) begin
+        total = total + SUM_W'(B_W) - product_constant;
+      end else begin
+        total = total + product_constant;
+      end
+    end
+    return total;
+  endfunction
+
+  logic [NUM_LEVELS:0][NUM_ROWS-1:0][SUM_W-1:0] tree;
+  logic [SUM_W-1:0] sum_q;
+  logic [SUM_W-1:0] carry_q;
+  logic [LOW_W:0] low_q;
+  logic [HIGH_W-1:0] sum_high_q;
+  logic [HIGH_W-1:0] carry_high_q;
+
+  // Form partial products
+  // A row holds a times one bit of b with its sign bit inverted, so it is
+  // never negative. The row of the sign bit of b is subtracted, which inverts
+  // its other bits instead.
+  for (genvar t = 0; t < NUM_TERMS; t++) begin : g_terms
+    for (genvar j = 0; j < B_W; j++) begin : g_rows
+      logic [A_W-1:0] row;
+      logic [SUM_W-1:0] placed;
+      always_comb begin
+        row = b[t][j] ? $unsigned(a[t]) : '0;
+        if (j == B_W - 1) begin
+          row[A_W-2:0] = ~row[A_W-2:0];
+        end else begin
+          row[A_W-1] = ~row[A_W-1];
+        end
+        placed = SUM_W'(row) << j;
+      end
+      assign tree[0][t*B_W+j] = NEGATE[t] ? ~placed : placed;
+    end
+  end
+
+  assign tree[0][NUM_ROWS-1] = row_constant();
+
+  // Compress rows, three into two per level
+  // With SPLIT_TREE the rows are registered halfway down the tree.
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_levels
+    localparam int unsigned ROWS_IN = rows_at_level(level);
+    localparam int unsigned GROUPS = ROWS_IN / 3;
+    localparam int unsigned ROWS_OUT = rows_after(ROWS_IN);
+    logic [ROWS_IN-1:0][SUM_W-1:0] level_in;
+
+    if (level == SPLIT_LEVEL) begin : g_from_register
+      assign level_in = g_split.split_q;
+    end else begin : g_from_tree
+      for (genvar r = 0; r < ROWS_IN; r++) begin : g_rows
+        assign level_in[r] = tree[level][r];
+      end
+    end
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_csa
+      logic [SUM_W-1:0] x;
+      logic [SUM_W-1:0] y;
+      logic [SUM_W-1:0] z;
+      assign x = level_in[3*g];
+      assign y = level_in[3*g+1];
+      assign z = level_in[3*g+2];
+      assign tree[level+1][2*g] = x ^ y ^ z;
+      assign tree[level+1][2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
+    end
+
+    for (genvar r = 0; r < ROWS_IN % 3; r++) begin : g_pass
+      assign tree[level+1][2*GROUPS+r] = level_in[3*GROUPS+r];
+    end
+
+    for (genvar r = ROWS_OUT; r < NUM_ROWS; r++) begin : g_idle
+      assign tree[level+1][r] = '0;
+    end
+  end
+
+  // Register the middle of the tree
+  if (SPLIT_TREE) begin : g_split
+    logic [SPLIT_ROWS-1:0][SUM_W-1:0] split_q;
+
+    always_ff @(posedge clk) begin
+      for (int unsigned r = 0; r < SPLIT_ROWS; r++) begin
+        split_q[r] <= tree[SPLIT_LEVEL][r];
+      end
+    end
+  end
+
+  // Register the carry-save pair
+  always_ff @(posedge clk) begin
+    sum_q   <= tree[NUM_LEVELS][0];
+    carry_q <= tree[NUM_LEVELS][1];
+  end
+
+  // Add the low halves, then the high halves with the carry
+  always_ff @(posedge clk) begin
+    low_q <= (LOW_W + 1)'(sum_q[LOW_W-1:0]) + (LOW_W + 1)'(carry_q[LOW_W-1:0]);
+    sum_high_q <= sum_q[SUM_W-1:LOW_W];
+    carry_high_q <= carry_q[SUM_W-1:LOW_W];
+  end
+
+  always_ff @(posedge clk) begin
+    sum <= $signed({sum_high_q + carry_high_q + HIGH_W'(low_q[LOW_W]), low_q[LOW_W-1:0]});
+  end
+
+  // Parameter checks
+  if (A_W < 2 || B_W < 2) begin : g_width_check
+    $error("ck_chest_dot: operands need at least two bits");
+  end
+
+  if (SUM_W < A_W + B_W) begin : g_sum_check
+    $error("ck_chest_dot: the sum is narrower than one product");
+  end
+
+endmodule
