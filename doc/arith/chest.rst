@@ -123,8 +123,9 @@ Smoothing
 ---------
 
 The final estimate is the average ``A`` smoothed across frequency by a real
-symmetric FIR of up to 17 taps. The filter is a low-pass window in the delay
-domain, so it only passes a channel whose energy sits near delay zero.
+symmetric FIR of up to 17 taps. Its response is a low-pass window in the
+delay domain, so it passes a channel whose energy sits near delay zero and
+removes the noise at larger delays.
 Because the channel's phase turns quickly across the band when its energy
 sits away from the window start, the measured slope ``alpha`` (the channel's
 centre) is removed before the FIR and restored after it. The rotation of bin
@@ -172,11 +173,12 @@ Default windows
 ~~~~~~~~~~~~~~~
 
 The reset value of every set is a least-squares low-pass design of its
-length. Each set keeps the gain within -43 dB of one for delays up to 8
-samples either side of the centre wherever the window length allows, and
-otherwise gives the least noise it can. The widest set has a noise gain
-(sum of the squared taps) of 0.132 and a gain error of -52.6 dB at 8 samples,
-where a 9-tap boxcar loses 3% (-30 dB). Taps are in units of 1/1024.
+length, which weighs the noise gain (the sum of the squared taps) against
+the gain error over delays up to 10 samples either side of the centre. Sets
+5 to 8 keep the gain error below -43 dB up to 8 samples, the widest at
+-52.6 dB, where a 9-tap boxcar loses 3% (-30 dB). The shorter sets beside
+DC and the band edges give up some flatness, down to -38 dB at 8 samples,
+for less noise. Taps are in units of 1/1024.
 
 .. list-table::
    :header-rows: 1
