@@ -150,6 +150,7 @@ module ck_regs
   logic write_access;
   logic read_access;
   logic [APB_ADDR_W-1:0] address;
+  logic [APB_ADDR_W-1:0] address_q;
   logic [APB_DATA_W-1:0] write_data;
   logic [APB_DATA_W/8-1:0] write_strobe;
 
@@ -315,7 +316,14 @@ module ck_regs
   assign access = apb_req.psel && apb_req.penable && out_of_reset_q;
   assign write_access = access && apb_req.pwrite;
   assign read_access = access && !apb_req.pwrite;
-  assign address = apb_req.paddr;
+  // Decode the address held since the setup phase
+  // APB4 keeps paddr stable from the setup phase through the access phase, so
+  // the decode starts from a register rather than from the port.
+  always_ff @(posedge clk) begin
+    address_q <= apb_req.paddr;
+  end
+
+  assign address = address_q;
   assign write_data = apb_req.pwdata;
   assign write_strobe = apb_req.pstrb;
   assign word = address[APB_ADDR_W-1:2];
@@ -729,6 +737,8 @@ module ck_regs
   // Assertions
   apb_response_in_access : assert property (@(posedge clk) disable iff (!rst_n)
     apb_rsp.pready |-> apb_req.psel && apb_req.penable);
+  address_held_from_setup : assert property (@(posedge clk) disable iff (!rst_n)
+    access |-> apb_req.paddr == address_q);
   table_unchanged_while_enabled : assert property (@(posedge clk) disable iff (!rst_n)
     enable_q && $past(enable_q) |-> $stable(pilot_q) && $stable(long_q) && $stable(short_q) && $stable(qpsk_q));
   committed_set_checked : assert property (@(posedge clk) disable iff (!rst_n)
