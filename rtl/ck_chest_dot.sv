@@ -47,7 +47,6 @@ module ck_chest_dot #(
 
   localparam int unsigned NUM_LEVELS = count_levels();
   localparam int unsigned SPLIT_LEVEL = SPLIT_TREE ? (NUM_LEVELS + 1) / 2 : NUM_LEVELS + 1;
-  localparam int unsigned SPLIT_ROWS = rows_at_level(SPLIT_LEVEL);
 
   // Sum of the constants that keep every row non-negative
   // One product is its rows plus C. A negated product inverts every row,
@@ -74,7 +73,7 @@ module ck_chest_dot #(
     return total;
   endfunction
 
-  logic [NUM_LEVELS:0][NUM_ROWS-1:0][SUM_W-1:0] tree;
+  logic [NUM_ROWS-1:0][SUM_W-1:0] rows;
   logic [SUM_W-1:0] sum_q;
   logic [SUM_W-1:0] carry_q;
   logic [LOW_W:0] low_q;
@@ -98,11 +97,11 @@ module ck_chest_dot #(
         end
         placed = SUM_W'(row) << j;
       end
-      assign tree[0][t*B_W+j] = NEGATE[t] ? ~placed : placed;
+      assign rows[t*B_W+j] = NEGATE[t] ? ~placed : placed;
     end
   end
 
-  assign tree[0][NUM_ROWS-1] = row_constant();
+  assign rows[NUM_ROWS-1] = row_constant();
 
   // Compress rows, three into two per level
   // With SPLIT_TREE the rows are registered halfway down the tree.
@@ -111,13 +110,20 @@ module ck_chest_dot #(
     localparam int unsigned GROUPS = ROWS_IN / 3;
     localparam int unsigned ROWS_OUT = rows_after(ROWS_IN);
     logic [ROWS_IN-1:0][SUM_W-1:0] level_in;
+    logic [ROWS_OUT-1:0][SUM_W-1:0] level_out;
 
-    if (level == SPLIT_LEVEL) begin : g_from_register
-      assign level_in = g_split.split_q;
-    end else begin : g_from_tree
-      for (genvar r = 0; r < ROWS_IN; r++) begin : g_rows
-        assign level_in[r] = tree[level][r];
+    if (level == 0) begin : g_first
+      assign level_in = rows;
+    end else if (level == SPLIT_LEVEL) begin : g_from_register
+      logic [ROWS_IN-1:0][SUM_W-1:0] split_q;
+
+      always_ff @(posedge clk) begin
+        split_q <= g_levels[level-1].level_out;
       end
+
+      assign level_in = split_q;
+    end else begin : g_from_level
+      assign level_in = g_levels[level-1].level_out;
     end
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_csa
@@ -127,34 +133,19 @@ module ck_chest_dot #(
       assign x = level_in[3*g];
       assign y = level_in[3*g+1];
       assign z = level_in[3*g+2];
-      assign tree[level+1][2*g] = x ^ y ^ z;
-      assign tree[level+1][2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
+      assign level_out[2*g] = x ^ y ^ z;
+      assign level_out[2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
     end
 
     for (genvar r = 0; r < ROWS_IN % 3; r++) begin : g_pass
-      assign tree[level+1][2*GROUPS+r] = level_in[3*GROUPS+r];
-    end
-
-    for (genvar r = ROWS_OUT; r < NUM_ROWS; r++) begin : g_idle
-      assign tree[level+1][r] = '0;
-    end
-  end
-
-  // Register the middle of the tree
-  if (SPLIT_TREE) begin : g_split
-    logic [SPLIT_ROWS-1:0][SUM_W-1:0] split_q;
-
-    always_ff @(posedge clk) begin
-      for (int unsigned r = 0; r < SPLIT_ROWS; r++) begin
-        split_q[r] <= tree[SPLIT_LEVEL][r];
-      end
+      assign level_out[2*GROUPS+r] = level_in[3*GROUPS+r];
     end
   end
 
   // Register the carry-save pair
   always_ff @(posedge clk) begin
-    sum_q   <= tree[NUM_LEVELS][0];
-    carry_q <= tree[NUM_LEVELS][1];
+    sum_q   <= g_levels[NUM_LEVELS-1].level_out[0];
+    carry_q <= g_levels[NUM_LEVELS-1].level_out[1];
   end
 
   // Add the low halves, then the high halves with the carry
@@ -171,6 +162,10 @@ module ck_chest_dot #(
   // Parameter checks
   if (A_W < 2 || B_W < 2) begin : g_width_check
     $error("ck_chest_dot: operands need at least two bits");
+  end
+
+  if (NUM_LEVELS < 2) begin : g_level_check
+    $error("ck_chest_dot: the tree needs at least two levels");
   end
 
   if (SUM_W < A_W + B_W) begin : g_sum_check
