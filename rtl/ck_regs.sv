@@ -97,7 +97,7 @@ module ck_regs
   // Reset values, the settings that met the timing target in the model
   localparam logic [SYM_CNT_W-1:0] RESET_NUM_DATA = 10'd8;
   localparam logic [FFT_LOG2-1:0] RESET_FFT_SHIFT = 9'h155;
-  localparam logic [6:0] RESET_NC = 7'd64;
+  localparam logic [6:0] RESET_NC = 7'd60;
   localparam logic [7:0] RESET_BACKOFF = 8'd1;
   localparam logic [6:0] RESET_TOL = 7'd16;
   localparam logic [7:0] RESET_LS2_PEAK_FRAC = 8'd64;
@@ -411,7 +411,7 @@ module ck_regs
       det_q <= '0;
       det_q.plateau_frac <= 8'd128;
       det_q.plateau_hold <= 8'd32;
-      det_q.confirm_frac <= 8'd40;
+      det_q.confirm_frac <= 8'd20;
       det_q.acc_len <= 11'd512;
       det_q.fall_timeout <= 12'd2048;
     end else begin
