@@ -45,24 +45,21 @@ def to_db(totals, key):
 
 
 def main():
-    parse = measure.parser("EVM of the fixed-point receiver against the float receiver", 20)
+    parse = measure.parser("EVM of the fixed-point receiver against the float receiver", 200)
     parse.add_argument("--snr", type=float, default=30.0)
     parse.add_argument("--symbols", type=int, default=32)
     parse.add_argument("--modulation", default="64qam")
     parse.add_argument("--max-offset", type=float, default=0.0)
     parse.add_argument("--profiles", default="awgn,short,dense")
-    parse.add_argument("--smooth", choices=("reset", "flat"), default="reset",
-                       help="register reset windows, or flat windows of --smooth-widest")
     args = parse.parse_args()
     tables = air.make_tables()
     config = measure.config_from(args, num_data=args.symbols)
-    if args.smooth == "reset":
-        config.chest.smooth_taps = chest.reset_taps()
     print(f"evm: {args.packets} packets of {args.symbols} {args.modulation} symbols per profile, "
           f"{args.snr:g} dB, {args.antennas} antenna(s), offsets up to {args.max_offset / 1e6:g} MHz")
     print(f"settings: {measure.describe(config)}")
     widest = config.chest.smooth_taps[chest.SMOOTH_HALF]
-    print(f"smoothing: {args.smooth} windows, widest {2 * chest.SMOOTH_HALF + 1} taps "
+    kind = "reset" if args.smooth_widest is None else "flat"
+    print(f"smoothing: {kind} windows, widest {2 * chest.SMOOTH_HALF + 1} taps "
           f"{[int(tap) for tap in widest]} in 1/{chest.TAP_ONE}")
 
     computed = 0

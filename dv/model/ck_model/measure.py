@@ -6,7 +6,7 @@ import sys
 import numpy as np
 
 from . import rx, timing
-from .chest import flat_taps
+from .chest import SMOOTH_HALF, flat_taps, reset_taps
 
 TARGET_TIMING = 0.99
 TARGET_RESIDUAL_HZ = 44.9e3
@@ -17,9 +17,6 @@ TARGET_ADDED_EVM_DB = 0.3
 STAGES = ("plateau", "confirm", "fall", "window", "ls1_peak", "ls2_check")
 REASON_STAGES = {timing.REASON_LATE: "window", timing.REASON_NO_PATH: "ls1_peak",
                  timing.REASON_POLARITY: "ls2_check", timing.REASON_WEAK: "ls2_check"}
-
-# Seven-tap flat smoother, noise gain near 1/7
-SMOOTH_WIDEST = 3
 
 # Register reset values of the settings below
 RESET_CONFIRM_FRAC = 20
@@ -41,8 +38,8 @@ def parser(description, packets):
     parse.add_argument("--search-len", type=int, default=None,
                        help="LS1 positions, when absent the reset value or the most allowed if fewer")
     parse.add_argument("--confirm-frac", type=int, default=RESET_CONFIRM_FRAC, help="detector confirm threshold in 1/256")
-    parse.add_argument("--smooth-widest", type=int, default=SMOOTH_WIDEST,
-                       help="half-width of the flat smoother, 0 to 4")
+    parse.add_argument("--smooth-widest", type=int, default=None,
+                       help="half-width of flat smoothing windows, 0 to 8; the register reset windows when absent")
     parse.add_argument("--seed", default="measure")
     return parse
 
@@ -59,7 +56,10 @@ def config_from(args, num_data, cp_long=0):
     config.timing.search_len = min(RESET_SEARCH_LEN, longest) if args.search_len is None else args.search_len
     config.detect.confirm_frac = args.confirm_frac
     config.chest.smooth_en = 1
-    config.chest.smooth_taps = flat_taps(args.smooth_widest)
+    if args.smooth_widest is None:
+        config.chest.smooth_taps = reset_taps()
+    else:
+        config.chest.smooth_taps = flat_taps(args.smooth_widest)
     config.ant_mask = (1 << args.antennas) - 1
     return config
 
@@ -77,8 +77,8 @@ def describe(config):
 def smooth_text(config):
     if not config.chest.smooth_en:
         return "off"
-    centre = config.chest.smooth_taps[4]
-    return f"{2 * int(np.count_nonzero(centre)) - 1} taps {[int(tap) for tap in centre[centre != 0]]}"
+    widest = config.chest.smooth_taps[SMOOTH_HALF]
+    return f"{2 * int(np.count_nonzero(widest)) - 1} taps {[int(tap) for tap in widest[widest != 0]]}"
 
 
 def progress(done, total, text):
