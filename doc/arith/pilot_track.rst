@@ -41,7 +41,7 @@ Waiting for the estimates
 The channel estimator sends the 16 pilot estimates of a packet during its LS2
 pass, while the bin store already sends the first data symbol's pilots. At
 CP 64 the pilot at bin +190 of data symbol 0 leaves the bin store 160 cycles
-after LS2's ``sym_ready``, and its estimate follows 218 cycles after it. The
+after LS2's ``sym_ready``, and its estimate follows 220 cycles after it. The
 tracker therefore holds data pilots back, so that every pilot of every data
 symbol is measured with the final estimate of its own packet.
 
