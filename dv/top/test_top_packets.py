@@ -9,197 +9,17 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 
 import top_packets as tp
 from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, reset, start, unpack_lanes
+from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, STATE_RUN, STATE_SEARCH, check_results,
+                         check_strobes, commit, configure, fail_on_beats, model_tables, packets_entered, quiet,
+                         reset_alone, reset_in_traffic, run_and_check, setting_words, strobe_rises,
+                         wait_beats)
 
-BUILD_MASK = (1 << NUM_ANT) - 1
-STATE_SEARCH = 1 << REGS.STATE_SEQ_SHIFT | REGS.STATE_ENABLED
-STATE_RUN = 4 << REGS.STATE_SEQ_SHIFT | REGS.STATE_ENABLED
-DRAIN_MARGIN = 4000
-QUIET_CYCLES = 300
 
 # Longest stall without a drop from any start, from the interface's stall bound table
 STALL_BOUND = {0: 374, 1: 438}
 
 # Longest stall that starts when a symbol becomes visible, two cycles more
 STALL_BOUND_VISIBLE = {0: 376, 1: 440}
-
-
-def model_tables():
-    tp.require_model()
-    return tp.air.make_tables()
-
-
-def table_words(tables):
-    """Register words of the short and long coefficients, long QPSK codes and pilots."""
-    words = {}
-    for base, codes, count in ((REGS.REG_SHORT_COEF, tables.short_coef, REGS.SHORT_COEF_WORDS),
-                               (REGS.REG_LONG_COEF, tables.long_coef, REGS.LONG_COEF_WORDS)):
-        codes = np.asarray(codes)
-        for w in range(count):
-            word = 0
-            for m in range(REGS.COEF_PER_WORD):
-                i_code, q_code = (int(v) for v in codes[w * REGS.COEF_PER_WORD + m])
-                word |= (i_code | q_code << 2) << (REGS.COEF_BITS * m)
-            words[base(w)] = word
-    qpsk = np.asarray(tables.long_qpsk)
-    for w in range(REGS.LONG_QPSK_WORDS):
-        words[REGS.REG_LONG_QPSK(w)] = sum(int(qpsk[w * REGS.QPSK_PER_WORD + m]) << (2 * m)
-                                           for m in range(REGS.QPSK_PER_WORD))
-    for n, (bin_number, code) in enumerate(zip(tables.pilot_bins, tables.pilot_qpsk)):
-        words[REGS.REG_PILOT(n)] = int(bin_number) % 512 | int(code) << REGS.PILOT_QPSK_SHIFT
-    return words
-
-
-def setting_words(config):
-    """Staged and live register words of a model configuration."""
-    timing = config.timing
-    track = config.track
-    words = {
-        REGS.REG_PKT: config.cp_long | (config.ant_mask & BUILD_MASK) << REGS.PKT_ANT_MASK_SHIFT
-        | config.num_data << REGS.PKT_NUM_DATA_SHIFT,
-        REGS.REG_FFT: config.fft_shift,
-        REGS.REG_TIMING0: timing.nc << REGS.TIMING0_NC_SHIFT | timing.backoff << REGS.TIMING0_BACKOFF_SHIFT
-        | timing.tol << REGS.TIMING0_TOL_SHIFT | timing.ls2_peak_frac << REGS.TIMING0_PEAK_SHIFT,
-        REGS.REG_TIMING1: (timing.search_offset & REGS.TIMING1_OFFSET_MASK)
-        | timing.search_len << REGS.TIMING1_LEN_SHIFT,
-        REGS.REG_TRACK: track.phase_gain << REGS.TRACK_PHASE_GAIN_SHIFT | track.freq_gain << REGS.TRACK_FREQ_GAIN_SHIFT
-        | track.slope_gain << REGS.TRACK_SLOPE_GAIN_SHIFT | track.rate_gain << REGS.TRACK_RATE_GAIN_SHIFT
-        | (REGS.TRACK_NCO_EN if track.nco_en else 0) | (REGS.TRACK_SLIP_EN if track.slip_en else 0),
-        REGS.REG_EQ: config.eq.out_scale << REGS.EQ_OUT_SCALE_SHIFT
-        | config.eq.weight_scale << REGS.EQ_WEIGHT_SCALE_SHIFT,
-        REGS.REG_SMOOTH: REGS.SMOOTH_EN if config.chest.smooth_en else 0,
-        REGS.REG_DET0: config.detect.plateau_frac << REGS.DET0_PLATEAU_FRAC_SHIFT
-        | config.detect.plateau_hold << REGS.DET0_PLATEAU_HOLD_SHIFT
-        | config.detect.confirm_frac << REGS.DET0_CONFIRM_FRAC_SHIFT,
-        REGS.REG_DET1: config.detect.acc_len << REGS.DET1_ACC_LEN_SHIFT
-        | config.detect.fall_timeout << REGS.DET1_FALL_TIMEOUT_SHIFT,
-    }
-    taps = np.asarray(config.chest.smooth_taps)
-    for h in range(taps.shape[0]):
-        for j in range(taps.shape[1]):
-            words[REGS.REG_SMOOTH_TAP(h, j)] = int(taps[h, j]) & REGS.SMOOTH_TAP_MASK
-    return words
-
-
-async def commit(apb, config):
-    for address, value in setting_words(config).items():
-        await apb.write_ok(address, value)
-    await apb.write_ok(REGS.REG_STATUS, REGS.STATUS_CFG_ERR)
-    await apb.write_ok(REGS.REG_COMMIT, REGS.COMMIT_COMMIT)
-    status = await apb.read_ok(REGS.REG_STATUS)
-    assert not status & REGS.STATUS_CFG_ERR, "the test's packet settings were refused at commit"
-
-
-async def configure(dut, apb, tables, config, irq_mask=REGS.STATUS_ALL & ~REGS.STATUS_PKT_DONE & ~REGS.STATUS_DETECT):
-    """Load the tables, commit the settings, unmask interrupts and enable the receiver."""
-    for address, value in table_words(tables).items():
-        await apb.write_ok(address, value)
-    await commit(apb, config)
-    await apb.write_ok(REGS.REG_STATUS, REGS.STATUS_ALL)
-    await apb.write_ok(REGS.REG_IRQ_EN, irq_mask)
-    await apb.write_ok(REGS.REG_CTRL, REGS.CTRL_ENABLE)
-    ctrl = await apb.read_ok(REGS.REG_CTRL)
-    assert ctrl == REGS.CTRL_ENABLE, "enable refused with the model's tables"
-    dut._log.info("configured: tables loaded, settings committed, receiver enabled")
-
-
-async def wait_beats(dut, count, limit, what, idle=1600):
-    """Wait until count beats were accepted, limit cycles passed, or the output rested idle cycles after the input."""
-    waited = 0
-    rested = 0
-    last = int(dut.beat_count.value)
-    while int(dut.beat_count.value) < count and waited < limit and rested < idle:
-        await ClockCycles(dut.clk, 64)
-        waited += 64
-        seen = int(dut.beat_count.value)
-        rested = rested + 64 if seen == last and int(dut.stim_done.value) else 0
-        last = seen
-    seen = int(dut.beat_count.value)
-    dut._log.info(f"{what}: {seen} of {count} beats after {waited} cycles")
-    return seen
-
-
-async def quiet(dut, what):
-    before = int(dut.beat_count.value)
-    await ClockCycles(dut.clk, QUIET_CYCLES)
-    after = int(dut.beat_count.value)
-    assert after == before, f"{what}: {after - before} unexpected beats after the expected ones"
-
-
-def strobe_rises(events, name, after=0):
-    return [cycle for cycle, kind, value in events if kind == name and value == 1 and cycle >= after]
-
-
-def check_strobes(events, freezes, releases, what):
-    """Count freeze and release strobes and check that they alternate, starting with a freeze."""
-    rises = sorted([(c, "agc_freeze") for c in strobe_rises(events, "agc_freeze")]
-                   + [(c, "agc_release") for c in strobe_rises(events, "agc_release")])
-    names = [name for _, name in rises]
-    assert names.count("agc_freeze") == freezes, f"{what}: {names.count('agc_freeze')} freezes, expected {freezes}"
-    assert names.count("agc_release") == releases, (
-        f"{what}: {names.count('agc_release')} releases, expected {releases}")
-    for n, name in enumerate(names):
-        assert name == ("agc_freeze" if n % 2 == 0 else "agc_release"), f"{what}: strobes out of order {rises}"
-
-
-def fail_on_beats(beats, expected, what, first_expected=0):
-    problems = tp.compare_beats(beats, expected, first_expected)
-    assert not problems, f"{what}: {len(problems)} beats differ from the model, first: {problems[0]}"
-
-
-def packets_issued(expected):
-    """Packets whose every window the model issued."""
-    return sum(1 for packet, config in zip(expected.packets, expected.configs)
-               if packet.decision.ok and len(packet.windows) == config.num_data + 2)
-
-
-def packets_entered(expected, total_samples):
-    return sum(1 for kind, sample in expected.events if kind == "pkt_end" and sample <= total_samples)
-
-
-async def check_results(apb, expected, what, drops=0):
-    """Compare result registers, counters and status bits with the model."""
-    last = [p for p in expected.packets if p.decision.ok][-1]
-    wrong = []
-    for address, value in tp.result_registers(last, expected.configs[-1]).items():
-        seen = await apb.read_ok(address)
-        if seen != value:
-            wrong.append(f"{address:#05x} reads {seen:#x}, model {value:#x}")
-    counters = {REGS.CNT_DETECT: expected.detections, REGS.CNT_FALSE_TRIG: expected.false_triggers,
-                REGS.CNT_SYNC_FAIL: expected.sync_failures, REGS.CNT_PACKET: packets_issued(expected),
-                REGS.CNT_DROP: drops, REGS.CNT_MISMATCH: 0}
-    for n, value in counters.items():
-        seen = await apb.read_ok(REGS.REG_CNT(n))
-        if seen != value:
-            wrong.append(f"counter {n} reads {seen}, model {value}")
-    status = await apb.read_ok(REGS.REG_STATUS)
-    overflow = any(any(p.overflow) for p in expected.packets if p.decision.ok)
-    want = {REGS.STATUS_DETECT: True, REGS.STATUS_PKT_DONE: True, REGS.STATUS_SYNC_FAIL: expected.sync_failures > 0,
-            REGS.STATUS_FALSE_TRIG: expected.false_triggers > 0, REGS.STATUS_FFT_OVF: overflow,
-            REGS.STATUS_DROP: drops > 0, REGS.STATUS_VALID_MISMATCH: False, REGS.STATUS_CFG_ERR: False}
-    for bit, value in want.items():
-        if bool(status & bit) != value:
-            wrong.append(f"STATUS bit {bit:#x} is {bool(status & bit)}, model {value}")
-    assert not wrong, f"{what}: {len(wrong)} results differ: " + "; ".join(wrong)
-
-
-async def run_and_check(dut, apb, runner, samples, expected, what, gaps=None, ready=None, seed=0):
-    """Stream a capture, wait for every expected beat and compare beats, strobes and results."""
-    valid, pairs = tp.stimulus(samples, BUILD_MASK, gaps)
-    ready_cycles = len(valid) + DRAIN_MARGIN if ready == "random" else 0
-    pattern = tp.random_ready(ready_cycles, np.random.default_rng(seed)) if ready_cycles else None
-    run_id = await runner.run((valid, pairs), pattern)
-    dut._log.info(f"{what}: model expects {len(expected.beats)} beats from {len(expected.packets)} packets")
-    await wait_beats(dut, len(expected.beats), len(valid) + DRAIN_MARGIN, what)
-    await quiet(dut, what)
-    beats = runner.beats(run_id)
-    fail_on_beats(beats, expected.beats, what)
-    assert len(beats) == len(expected.beats), f"{what}: {len(beats)} beats, model {len(expected.beats)}"
-    entered = packets_entered(expected, samples.shape[1])
-    check_strobes(runner.events(run_id), expected.detections,
-                  expected.false_triggers + expected.sync_failures + entered, what)
-    await check_results(apb, expected, what)
-    dut._log.info(f"{what}: {len(beats)} beats, strobes and results match the model")
-    return run_id
 
 
 @cocotb.test()
@@ -406,62 +226,85 @@ async def stall_case(dut, runner, tables, config, samples, ready, what):
     return runner.beats(run_id), status, runner.start_cycle(run_id)
 
 
-@cocotb.test()
-async def stall_at_stated_bound(dut):
-    """A stall of the stated bound loses nothing and one cycle more drops, at both CPs."""
+async def stall_cases(dut, cp_long, origin):
+    """Stalls of the bound and one cycle more at one CP, from the visible cycle or the first tvalid."""
     tables = model_tables()
     await start(dut)
     runner = Runner(dut, "stall")
     failures = []
-    for cp_long in (0, 1):
-        cp = 128 if cp_long else 64
-        config = tp.settings(NUM_ANT, cp_long=cp_long, num_data=3)
-        bound = stall_bound(cp_long, tables.pilot_bins)
-        samples = tp.even(tp.packet_capture(tables, NUM_ANT, config, f"top/bound{cp}", tail=200))
-        expected = tp.expected_single(samples, tables, config)
+    cp = 128 if cp_long else 64
+    config = tp.settings(NUM_ANT, cp_long=cp_long, num_data=3)
+    bound = stall_bound(cp_long, tables.pilot_bins)
+    samples = tp.even(tp.packet_capture(tables, NUM_ANT, config, f"top/bound{cp}", tail=200))
+    expected = tp.expected_single(samples, tables, config)
 
-        # Find when the first symbol becomes visible with tready high
-        beats, status, start_cycle = await stall_case(dut, runner, tables, config, samples, None, f"CP {cp} free run")
-        assert beats, f"CP {cp}: no beats without a stall"
+    # Find when the first symbol becomes visible with tready high
+    beats, status, start_cycle = await stall_case(dut, runner, tables, config, samples, None, f"CP {cp} free run")
+    assert beats, f"CP {cp}: no beats without a stall"
 
-        # Go on after wrong payload, so that every stall case still reports its drop outcome
-        problems = tp.compare_beats(beats, expected.beats)
+    # Go on after wrong payload, so that every stall case still reports its drop outcome
+    problems = tp.compare_beats(beats, expected.beats)
+    if problems:
+        failures.append(f"CP {cp} free run: {problems[0]}")
+        dut._log.error(failures[-1])
+
+    # Index the ready pattern by cycle: entry i drives the cycle that ends at edge start + i + 1
+    first_valid = beats[0].cycle - start_cycle - 1
+    visible = first_valid - 2
+    dut._log.info(f"CP {cp}: bound {bound}, first beat presented in pattern cycle {first_valid}")
+
+    # Stall from the visible cycle or the first tvalid
+    if origin == "visible":
+        cases = [(visible, bound, False), (visible, bound + 1, True)]
+    else:
+        cases = [(first_valid, STALL_BOUND[cp_long], False), (first_valid, STALL_BOUND[cp_long] + 1, True)]
+    for begin, length, drop in cases:
+        what = f"CP {cp} stall {length} from {origin}"
+        ready = [1] * begin + [0] * length
+        beats, status, _ = await stall_case(dut, runner, tables, config, samples, ready, what)
+        if drop:
+            want = [dict(beat) for beat in expected.beats[:2 * 192]]
+            want[-1]["early_end"] = True
+        else:
+            want = expected.beats
+        problems = []
+        if bool(status & REGS.STATUS_DROP) != drop:
+            problems.append(f"DROP {'set' if status & REGS.STATUS_DROP else 'clear'}, expected "
+                            f"{'set' if drop else 'clear'}")
+        if len(beats) != len(want):
+            problems.append(f"{len(beats)} beats, expected {len(want)}")
+        problems += tp.compare_beats(beats, want)
         if problems:
-            failures.append(f"CP {cp} free run: {problems[0]}")
+            failures.append(f"{what}: {problems[0]}")
             dut._log.error(failures[-1])
-
-        # Index the ready pattern by cycle: entry i drives the cycle that ends at edge start + i + 1
-        first_valid = beats[0].cycle - start_cycle - 1
-        visible = first_valid - 2
-        dut._log.info(f"CP {cp}: bound {bound}, first beat presented in pattern cycle {first_valid}")
-
-        # Stall from the visible cycle, the first tvalid and mid-symbol
-        any_start = STALL_BOUND[cp_long]
-        cases = [("visible", visible, bound, False), ("visible", visible, bound + 1, True),
-                 ("first tvalid", first_valid, any_start, False), ("first tvalid", first_valid, any_start + 1, True)]
-        for name, begin, length, drop in cases:
-            what = f"CP {cp} stall {length} from {name}"
-            ready = [1] * begin + [0] * length
-            beats, status, _ = await stall_case(dut, runner, tables, config, samples, ready, what)
-            if drop:
-                want = [dict(beat) for beat in expected.beats[:2 * 192]]
-                want[-1]["early_end"] = True
-            else:
-                want = expected.beats
-            problems = []
-            if bool(status & REGS.STATUS_DROP) != drop:
-                problems.append(f"DROP {'set' if status & REGS.STATUS_DROP else 'clear'}, expected "
-                                f"{'set' if drop else 'clear'}")
-            if len(beats) != len(want):
-                problems.append(f"{len(beats)} beats, expected {len(want)}")
-            problems += tp.compare_beats(beats, want)
-            if problems:
-                failures.append(f"{what}: {problems[0]}")
-                dut._log.error(failures[-1])
-            else:
-                dut._log.info(f"{what}: {'dropped as stated' if drop else 'nothing lost'}")
+        else:
+            dut._log.info(f"{what}: {'dropped as stated' if drop else 'nothing lost'}")
     assert not failures, f"{len(failures)} stall cases wrong: " + "; ".join(failures)
     await check_assertions(dut)
+
+
+@cocotb.test()
+async def stall_at_stated_bound_cp64_visible(dut):
+    """At CP 64 a stall of the stated bound from the visible cycle loses nothing and one cycle more drops."""
+    await stall_cases(dut, 0, "visible")
+
+
+@cocotb.test()
+async def stall_at_stated_bound_cp64_first_tvalid(dut):
+    """At CP 64 a stall of the stated bound from the first tvalid loses nothing and one cycle more drops."""
+    await stall_cases(dut, 0, "first tvalid")
+
+
+@cocotb.test()
+async def stall_at_stated_bound_cp128_visible(dut):
+    """At CP 128 a stall of the stated bound from the visible cycle loses nothing and one cycle more drops."""
+    await stall_cases(dut, 1, "visible")
+
+
+@cocotb.test()
+async def stall_at_stated_bound_cp128_first_tvalid(dut):
+    """At CP 128 a stall of the stated bound from the first tvalid loses nothing and one cycle more drops."""
+    await stall_cases(dut, 1, "first tvalid")
 
 
 @cocotb.test()
@@ -519,37 +362,16 @@ async def enable_cleared_mid_packet(dut):
 
 @cocotb.test()
 async def reset_mid_packet(dut):
-    """Reset while a packet streams out: output stops in reset, registers and tables clear, the next packet is clean."""
+    """Reset alone and while a packet streams out: registers and tables clear, the next packet is clean."""
     tables = model_tables()
     config = tp.settings(NUM_ANT, num_data=3)
     first = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/reset", packet=1, tail=1000))
     apb = await start(dut)
     await configure(dut, apb, tables, config)
+    await reset_alone(dut, apb, "idle reset")
+    await configure(dut, apb, tables, config)
     runner = Runner(dut, "reset")
-    run_id = await runner.run(tp.stimulus(first, BUILD_MASK))
-    await wait_beats(dut, 100, first.shape[1] // 2 + DRAIN_MARGIN, "before reset")
-
-    # Pull reset while beats flow and input continues
-    dut.rst_n.value = 0
-    reset_cycle = int(dut.cycle.value)
-    await ClockCycles(dut.clk, 5)
-    await RisingEdge(dut.clk)
-    await Timer(100, unit="ps")
-    dut.rst_n.value = 1
-    release_cycle = int(dut.cycle.value)
-    ident = await apb.read_ok(REGS.REG_ID)
-    assert ident >> REGS.ID_MAGIC_SHIFT == REGS.ID_MAGIC, f"first read after reset: ID {ident:#x}"
-    idle_run = await runner.run()
-    await ClockCycles(dut.clk, QUIET_CYCLES)
-    before = runner.beats(run_id)
-    assert len(before) >= 100, f"reset: only {len(before)} beats before reset, the packet never reached the output"
-    late = [b for b in before if b.cycle > reset_cycle] + runner.beats(idle_run)
-    assert not late, f"reset: {len(late)} beats accepted at or after reset (cycle {reset_cycle})"
-    for address in (REGS.REG_CTRL, REGS.REG_STATUS, REGS.REG_PILOT(0), REGS.REG_CNT(REGS.CNT_DETECT)):
-        value = await apb.read_ok(address)
-        assert value == 0, f"reset: {address:#05x} reads {value:#x} after reset"
-    events = [e for e in runner.events(run_id) if e[0] > release_cycle] + runner.events(idle_run)
-    assert not events, f"reset: strobes after reset (cycle {release_cycle}) with the receiver disabled: {events}"
+    await reset_in_traffic(dut, apb, runner, tp.stimulus(first, BUILD_MASK), first.shape[1] // 2, "reset")
 
     # Configure again and receive a fresh packet from sample 0
     second = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/reset", packet=2, tail=300))

@@ -1,25 +1,54 @@
-TESTS += test-top-regs-small test-top-regs-large test-top-packets-small test-top-errors-small test-top-stall-small
-
 # Receiver top level through its ports, on the small and large builds
 TOP_TB := --top ck_ofdm_rx_tb --src dv/top/ck_ofdm_rx_tb.sv --pythonpath dv/top --pythonpath dv/lib --pythonpath dv/model
 TOP_MACROS := $(if $(wildcard dv/lib/macros.f),-f dv/lib/macros.f)
-TOP_SMALL := -f rtl/ck_ofdm_rx_small.f $(TOP_MACROS) $(TOP_TB) --env CK_NUM_ANT=1
-TOP_LARGE := -f rtl/ck_ofdm_rx_large.f $(TOP_MACROS) $(TOP_TB) --env CK_NUM_ANT=4
+TOP_small := -f rtl/ck_ofdm_rx_small.f $(TOP_MACROS) $(TOP_TB) --env CK_NUM_ANT=1
+TOP_large := -f rtl/ck_ofdm_rx_large.f $(TOP_MACROS) $(TOP_TB) --env CK_NUM_ANT=4
 
-test-top-regs-small:
-	$(SIM_RUN) --name top_regs_small $(TOP_SMALL) --test-module test_top_regs --plusarg top_dir=$(abspath $(BUILD))/sim/top_regs_small
+# Define test-top-NAME-BUILD running the tests of one module that match a filter
+define top_run
+test-top-$(1)-$(2):
+	$$(SIM_RUN) --name top_$(subst -,_,$(1))_$(2) $$(TOP_$(2)) --test-module $(3) --env 'COCOTB_TEST_FILTER=$(4)' --plusarg top_dir=$$(abspath $$(BUILD))/sim/top_$(subst -,_,$(1))_$(2)
+TESTS += test-top-$(1)-$(2)
+endef
 
-test-top-regs-large:
-	$(SIM_RUN) --name top_regs_large $(TOP_LARGE) --test-module test_top_regs --plusarg top_dir=$(abspath $(BUILD))/sim/top_regs_large
+# Register tests
+$(eval $(call top_run,regs,small,test_top_regs,.))
+$(eval $(call top_run,regs,large,test_top_regs,.))
 
-# Packets through the whole receiver, compared with the reference model
-test-top-packets-small:
-	$(SIM_RUN) --name top_packets_small $(TOP_SMALL) --test-module test_top_packets --env 'COCOTB_TEST_FILTER=^(?!.*(stall|enable_cleared|reset_mid))' --plusarg top_dir=$(abspath $(BUILD))/sim/top_packets_small
+# Packets on normal traffic, then drop, disable and reset, then the stall bound
+$(eval $(call top_run,packets,small,test_top_packets,^(?!.*(stall|enable_cleared|reset_mid))))
+$(eval $(call top_run,errors,small,test_top_packets,long_stall|enable_cleared|reset_mid))
+$(eval $(call top_run,stall,small,test_top_packets,stall_at_stated_bound))
 
-# Drop, disable and reset in mid-packet, split off to keep each run near two minutes
-test-top-errors-small:
-	$(SIM_RUN) --name top_errors_small $(TOP_SMALL) --test-module test_top_packets --env 'COCOTB_TEST_FILTER=long_stall|enable_cleared|reset_mid' --plusarg top_dir=$(abspath $(BUILD))/sim/top_errors_small
+# Split on the large build, which simulates about four times slower, to keep each run near two minutes
+$(eval $(call top_run,packets,large,test_top_packets,harness|single_packet|input_counters))
+$(eval $(call top_run,packets-gaps,large,test_top_packets,input_gaps|refused_commit))
+$(eval $(call top_run,packets-b2b,large,test_top_packets,back_to_back))
+$(eval $(call top_run,drop,large,test_top_packets,long_stall))
+$(eval $(call top_run,disable,large,test_top_packets,enable_cleared))
+$(eval $(call top_run,reset,large,test_top_packets,reset_mid))
+$(eval $(call top_run,stall-cp64-visible,large,test_top_packets,stall_at_stated_bound_cp64_visible))
+$(eval $(call top_run,stall-cp64-tvalid,large,test_top_packets,stall_at_stated_bound_cp64_first))
+$(eval $(call top_run,stall-cp128-visible,large,test_top_packets,stall_at_stated_bound_cp128_visible))
+$(eval $(call top_run,stall-cp128-tvalid,large,test_top_packets,stall_at_stated_bound_cp128_first))
 
-# Stalls at the stated bound and one cycle past it
-test-top-stall-small:
-	$(SIM_RUN) --name top_stall_small $(TOP_SMALL) --test-module test_top_packets --env 'COCOTB_TEST_FILTER=stall_at_stated_bound' --plusarg top_dir=$(abspath $(BUILD))/sim/top_stall_small
+# Dead, stuck and overdriven antennas, the mask and valid disagreement
+$(eval $(call top_run,dead,large,test_top_antennas,dead_antenna))
+$(eval $(call top_run,stuck,large,test_top_antennas,stuck_antenna))
+$(eval $(call top_run,mask,large,test_top_antennas,antenna_mask_change))
+$(eval $(call top_run,inputs,large,test_top_antennas,saturated|valid_mismatch))
+$(eval $(call top_run,antenna-reset,large,test_top_antennas,reset_mid))
+
+# Input gaps around each acquisition step, slips followed by NCO corrections
+$(eval $(call top_run,gaps,small,test_top_gaps,gaps_in|gaps_across_timing|gaps_between))
+$(eval $(call top_run,slips,small,test_top_gaps,gaps_across_pilot|gaps_across_slip|slip_|reset_mid))
+$(eval $(call top_run,gaps-short,large,test_top_gaps,gaps_in_short))
+$(eval $(call top_run,gaps-ls1,large,test_top_gaps,gaps_in_ls1))
+$(eval $(call top_run,gaps-ls2,large,test_top_gaps,gaps_in_ls2))
+$(eval $(call top_run,gaps-decision,large,test_top_gaps,gaps_across_timing))
+$(eval $(call top_run,gaps-correction,large,test_top_gaps,gaps_across_pilot))
+$(eval $(call top_run,gaps-slip,large,test_top_gaps,gaps_across_slip))
+$(eval $(call top_run,gaps-b2b,large,test_top_gaps,gaps_between))
+$(eval $(call top_run,slip-late,large,test_top_gaps,slip_late))
+$(eval $(call top_run,slip-early,large,test_top_gaps,slip_early))
+$(eval $(call top_run,gaps-reset,large,test_top_gaps,reset_mid))

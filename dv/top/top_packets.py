@@ -41,14 +41,32 @@ def settings(num_ant, cp_long=0, num_data=4, nc=48, backoff=8, tol=16, offset=-3
 
 
 def packet_capture(tables, num_ant, config, seed, packet=0, lead=300, tail=0, snr_db=25.0, offset_hz=1.5e6,
-                   profile="indoor", modulation="16qam"):
-    """One packet through the model's channel: multipath, carrier offset and noise."""
+                   profile="indoor", modulation="16qam", ppm=0.0, dead=(), dead_mode="noise"):
+    """One packet through the model's channel: multipath, carrier and sampling offsets, noise, dead antennas."""
     cp = 128 if config.cp_long else 64
     sent = air.transmit(tables, config.num_data, cp=cp, modulation=modulation, seed=seed, packet=packet,
                         lead=lead, tail=tail)
     captured = channel.receive(sent, num_ant=num_ant, profile=profile, snr_db=snr_db, offset_hz=offset_hz,
-                               seed=seed, index=packet)
+                               ppm=ppm, seed=seed, index=packet, dead=dead, dead_mode=dead_mode)
     return captured.samples
+
+
+def constant_antenna(samples, antenna, value):
+    """Replace one antenna's samples by a constant, as a converter stuck at one code gives."""
+    out = np.array(samples, dtype=complex)
+    out[antenna] = value
+    return out
+
+
+def overdrive(samples, gains):
+    """Scale each antenna by its gain and saturate to 12 bits, as an overdriven converter does."""
+    return np.array([channel.quantize(np.asarray(row, dtype=complex), gain) for row, gain in zip(samples, gains)])
+
+
+def saturated_counts(samples, mask):
+    """Saturated sample cycles of each antenna, from the model's input stage."""
+    require_model()
+    return rx.saturated_pairs(samples, mask)
 
 
 def silence(num_ant, count, seed, rms=4.0):
@@ -92,7 +110,8 @@ class Expected:
 def expected_single(samples, tables, config):
     require_model()
     result = rx.receive(samples, tables, config)
-    return Expected(beats=result.beats, packets=result.packets, events=result.events, configs=[config])
+    return Expected(beats=result.beats, packets=result.packets, events=result.events,
+                    configs=[config] * max(1, len(result.packets)))
 
 
 def expected_sequence(samples, tables, configs):
@@ -125,6 +144,79 @@ def stimulus(samples, mask, gap_pattern=None):
     if gap_pattern is None:
         return np.full(len(parts), mask), parts
     return spread_with_gaps(parts, gap_pattern, mask)
+
+
+def insert_cycles(parts, inserted, mask, rng):
+    """Per-cycle valids and pairs with extra cycles inserted before chosen pairs.
+
+    inserted maps a pair index to the valid masks of the cycles placed before
+    it. Every other cycle carries its pair with mask. An inserted cycle
+    carries random data, which the receiver must ignore.
+    """
+    beyond = [pair for pair in inserted if not 0 <= pair < len(parts)]
+    assert not beyond, f"cycles inserted before pairs {beyond}, past the {len(parts)} pairs of the capture"
+    valid = []
+    out = []
+    for index in range(len(parts)):
+        for extra in inserted.get(index, ()):
+            valid.append(extra)
+            out.append(rng.integers(-2048, 2048, size=parts.shape[1:]))
+        valid.append(mask)
+        out.append(parts[index])
+    return np.array(valid), np.array(out)
+
+
+def gap_cycles(gaps):
+    """Inserted cycles of (pair, length) gaps, every valid low."""
+    inserted = {}
+    for pair, length in gaps:
+        inserted.setdefault(pair, []).extend([0] * length)
+    return inserted
+
+
+def mismatch_cycles(rng, mask, count):
+    """Valid masks of cycles in which the antennas of mask disagree, each a proper non-empty subset."""
+    subsets = [s for s in range(1, mask) if s & mask == s]
+    assert subsets, "a valid disagreement needs two antennas in the mask"
+    return [int(rng.choice(subsets)) for _ in range(count)]
+
+
+def gapped(samples, mask, gaps, seed):
+    """Per-cycle valids and pairs of a capture with (pair, length) gaps."""
+    return insert_cycles(pairs_from_samples(even(samples)), gap_cycles(gaps), mask, np.random.default_rng(seed))
+
+
+def event_cycles(expected):
+    """Cycles of each received packet's acquisition events, counted as pairs on the antenna ports.
+
+    Without input gaps the antenna ports carry pair c in cycle c, so these
+    cycles also name the pairs around which a test places its gaps.
+    """
+    require_model()
+    acquisitions = [rx.smp_cycle(sample) + rx.DETECT_ACQ_LATENCY
+                    for kind, sample in expected.events if kind == "acq_valid"]
+    marks = []
+    for n, packet in enumerate(expected.packets):
+        if not packet.decision.ok or not packet.windows:
+            continue
+        corrections = [track.cycle - rx.TRACK_RESULT_LATENCY + rx.TRACK_CORRECTION_LATENCY
+                       for track in packet.tracks if track.correction is not None]
+        marks.append({
+            "trigger": packet.trigger // 2,
+            "acq_valid": [c for c in acquisitions if c >= packet.trigger // 2][0],
+            "fall": packet.fall // 2,
+            "ls1": packet.decision.start // 2,
+            "ls2": packet.windows[1].start // 2 if len(packet.windows) > 1 else None,
+
+            # Issue of the LS1 window, two cycles after the fine-timing decision
+            "decision": packet.windows[0].issue - 2,
+            "corrections": corrections,
+            "slip_requests": [track.cycle for track in packet.tracks if track.slip_late is not None],
+            "slipped_issues": [window.issue for window in packet.windows if window.slip],
+            "end": packet.end // 2 if packet.end is not None else None,
+            "rearm": packet.rearm,
+        })
+    return marks
 
 
 def gap_pattern(cycles, rng, start_probability=0.03, longest=24):

@@ -1,0 +1,195 @@
+"""Antenna tests of the four-antenna receiver, checked against the reference model."""
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge
+
+import top_packets as tp
+from top_checks import (BUILD_MASK, DRAIN_MARGIN, check_results, check_strobes, commit, configure, fail_on_beats,
+                        model_tables, packets_entered, quiet, reset_alone, reset_in_traffic, run_and_check,
+                        wait_beats)
+from top_env import NUM_ANT, REGS, Runner, check_assertions, start
+
+DEAD_ANTENNA = 2
+STUCK_ANTENNA = 1
+STUCK_VALUE = 300 - 200j
+
+
+def require_antennas():
+    assert NUM_ANT == 4, f"the antenna tests need the four-antenna build, this one has {NUM_ANT}"
+
+
+def masked_config(mask, **options):
+    config = tp.settings(NUM_ANT, **options)
+    config.ant_mask = mask
+    return config
+
+
+def received(expected, what, count=1):
+    ok = [p for p in expected.packets if p.decision.ok]
+    assert len(ok) == count and expected.beats, f"{what}: the model received {len(ok)} packets, the test needs {count}"
+
+
+async def one_packet(dut, tables, config, samples, what, stimulus=None):
+    expected = tp.expected_single(samples, tables, config)
+    received(expected, what)
+    dut._log.info(f"{what}: model events {expected.events}")
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    await run_and_check(dut, apb, Runner(dut, what), samples, expected, what, stimulus=stimulus)
+    await check_assertions(dut)
+    return apb
+
+
+@cocotb.test()
+async def dead_antenna_noise_unmasked(dut):
+    """Antenna 2 carries only noise and stays in the mask: beats, strobes and results match the model."""
+    require_antennas()
+    tables = model_tables()
+    config = masked_config(BUILD_MASK, num_data=3)
+    samples = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/dead", dead=(DEAD_ANTENNA,)))
+    await one_packet(dut, tables, config, samples, "dead antenna in the mask")
+
+
+@cocotb.test()
+async def dead_antenna_noise_masked(dut):
+    """Antenna 2 carries only noise, is masked and toggles its valid at random: no mismatch, the model's beats."""
+    require_antennas()
+    tables = model_tables()
+    mask = BUILD_MASK & ~(1 << DEAD_ANTENNA)
+    config = masked_config(mask, num_data=3)
+    samples = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/dead", dead=(DEAD_ANTENNA,)))
+
+    # Toggle the masked antenna's valid, which the sample-cycle rule ignores
+    valid, pairs = tp.stimulus(samples, mask)
+    toggles = np.random.default_rng(501).random(len(valid)) < 0.5
+    valid = valid | np.where(toggles, 1 << DEAD_ANTENNA, 0)
+    await one_packet(dut, tables, config, samples, "dead antenna masked", stimulus=(valid, pairs))
+
+
+@cocotb.test()
+async def stuck_antenna_unmasked(dut):
+    """Antenna 1 is stuck at one code and stays in the mask: a false trigger, then the packet, as the model says."""
+    require_antennas()
+    tables = model_tables()
+    config = masked_config(BUILD_MASK, num_data=3)
+    clean = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/stuck"))
+    samples = tp.constant_antenna(clean, STUCK_ANTENNA, STUCK_VALUE)
+    await one_packet(dut, tables, config, samples, "stuck antenna in the mask")
+
+
+@cocotb.test()
+async def stuck_antenna_masked(dut):
+    """Antenna 1 is stuck at one code and masked: it is removed from every sum, beats match the model."""
+    require_antennas()
+    tables = model_tables()
+    config = masked_config(BUILD_MASK & ~(1 << STUCK_ANTENNA), num_data=3)
+    clean = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/stuck"))
+    samples = tp.constant_antenna(clean, STUCK_ANTENNA, STUCK_VALUE)
+    await one_packet(dut, tables, config, samples, "stuck antenna masked")
+
+
+@cocotb.test()
+async def antenna_mask_change_back_to_back(dut):
+    """All four antennas, then antennas 1 and 2 alone with 0 dead and 3 stuck, in back-to-back packets."""
+    require_antennas()
+    tables = model_tables()
+    first = masked_config(BUILD_MASK, num_data=2)
+    second = masked_config(0b0110, num_data=3)
+    a = tp.packet_capture(tables, NUM_ANT, first, "top/mask", packet=1)
+    b = tp.packet_capture(tables, NUM_ANT, second, "top/mask", packet=2, lead=0, tail=300, dead=(0,))
+    b = tp.constant_antenna(b, 3, STUCK_VALUE)
+    samples = tp.even(np.concatenate([a, b], axis=1))
+    expected = tp.expected_sequence(samples, tables, [first, second])
+    received(expected, "mask change", 2)
+    apb = await start(dut)
+    await configure(dut, apb, tables, first)
+    runner = Runner(dut, "mask change")
+    valid, pairs = tp.stimulus(samples, BUILD_MASK)
+    run_id = await runner.run((valid, pairs), tp.random_ready(len(valid) + DRAIN_MARGIN, np.random.default_rng(502)))
+
+    # Commit the second mask once the first packet has triggered
+    for _ in range(len(valid)):
+        await RisingEdge(dut.clk)
+        if int(dut.agc_freeze.value):
+            break
+    assert int(dut.agc_freeze.value), "mask change: the first packet never triggered"
+    await commit(apb, second)
+    dut._log.info("mask change: mask 0x6 committed after the first trigger")
+
+    await wait_beats(dut, len(expected.beats), len(valid) + DRAIN_MARGIN, "mask change")
+    await quiet(dut, "mask change")
+    beats = runner.beats(run_id)
+    fail_on_beats(beats, expected.beats, "mask change")
+    assert len(beats) == len(expected.beats), f"mask change: {len(beats)} beats, model {len(expected.beats)}"
+    firsts = [b.index for b in beats if b.pkt_first]
+    assert firsts == [0, 2 * 192], f"mask change: first-beat marks at {firsts}"
+    check_strobes(runner.events(run_id), expected.detections,
+                  expected.false_triggers + expected.sync_failures + packets_entered(expected, samples.shape[1]),
+                  "mask change")
+    await check_results(apb, expected, "mask change")
+    await check_assertions(dut)
+
+
+@cocotb.test()
+async def saturated_samples_per_antenna(dut):
+    """Antennas overdriven by different gains: saturation counted per antenna, output equal to the model's."""
+    require_antennas()
+    tables = model_tables()
+    config = masked_config(BUILD_MASK, num_data=3)
+    clean = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/saturate"))
+    samples = tp.overdrive(clean, [8.0, 2.0, 1.0, 3.0])
+    counts = tp.saturated_counts(samples, BUILD_MASK)
+    assert counts[0] > counts[3] > counts[1] > 0 == counts[2], f"saturation: unexpected spread {counts}"
+    dut._log.info(f"saturation: model counts {counts} saturated sample cycles")
+    apb = await one_packet(dut, tables, config, samples, "saturation")
+    seen = [await apb.read_ok(REGS.REG_CNT(REGS.CNT_SAT(a))) for a in range(4)]
+    assert seen == counts, f"saturation: counters read {seen}, model {counts}"
+    dut._log.info(f"saturation: counters {seen} match the model")
+
+
+@cocotb.test()
+async def valid_mismatch_counted(dut):
+    """Cycles in which the valids of active antennas disagree are counted, flagged and skipped; all-low gaps are not."""
+    require_antennas()
+    tables = model_tables()
+    config = masked_config(BUILD_MASK, num_data=3)
+    samples = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/mismatch"))
+    expected = tp.expected_single(samples, tables, config)
+    received(expected, "mismatch")
+
+    # Place disagreements and idle cycles in the noise before the packet, where they cannot move any output
+    rng = np.random.default_rng(503)
+    inserted = {20: tp.mismatch_cycles(rng, BUILD_MASK, 3), 45: [0] * 4, 70: tp.mismatch_cycles(rng, BUILD_MASK, 1),
+                120: tp.mismatch_cycles(rng, BUILD_MASK, 6) + [0] * 2}
+    mismatches = sum(1 for cycles in inserted.values() for v in cycles if v)
+    stimulus = tp.insert_cycles(tp.pairs_from_samples(samples), inserted, BUILD_MASK, rng)
+    dut._log.info(f"mismatch: {mismatches} disagreeing cycles in the first 150 pairs, packet from pair 150")
+    apb = await start(dut)
+    await configure(dut, apb, tables, config, irq_mask=REGS.STATUS_VALID_MISMATCH)
+    await run_and_check(dut, apb, Runner(dut, "mismatch"), samples, expected, "mismatch", stimulus=stimulus,
+                        mismatches=mismatches)
+    assert int(dut.irq.value) == 1, "mismatch: irq low with VALID_MISMATCH set and enabled"
+    await check_assertions(dut)
+
+
+@cocotb.test()
+async def reset_mid_packet(dut):
+    """Reset alone and while a packet of three antennas streams out, then a clean packet."""
+    require_antennas()
+    tables = model_tables()
+    config = masked_config(0b1011, num_data=3)
+    first = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/reset4", packet=1, tail=1000))
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    await reset_alone(dut, apb, "idle reset")
+    await configure(dut, apb, tables, config)
+    runner = Runner(dut, "reset")
+    await reset_in_traffic(dut, apb, runner, tp.stimulus(first, BUILD_MASK), first.shape[1] // 2, "reset")
+
+    # Configure again and receive a fresh packet from sample 0
+    second = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/reset4", packet=2, tail=300))
+    expected = tp.expected_single(second, tables, config)
+    await configure(dut, apb, tables, config)
+    await run_and_check(dut, apb, runner, second, expected, "after reset")
+    await check_assertions(dut)
