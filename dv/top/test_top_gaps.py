@@ -90,11 +90,13 @@ async def gaps_in_short_section(dut):
     samples, expected, second = two_packets(tables, config, "top/gaps-short")
     first, second_marks = tp.event_cycles(expected)
 
-    # Place gaps from the section start, after the trigger, at acq_valid and before the plateau fall
-    gaps = [(sections(config)["short"] + 20, 1), (first["trigger"] + 20, 300), (first["acq_valid"], 3),
-            (second_marks["trigger"] - 10, 64), (second_marks["acq_valid"] + 1, 150), (second_marks["fall"] - 40, 7)]
-    check_inside(gaps[:3], sections(config)["short"], sections(config)["ls1"], "short section gaps")
-    check_inside(gaps[3:], sections(config, second)["short"], sections(config, second)["ls1"], "short section gaps")
+    # Place gaps from the section start, after the trigger, while the detector finishes and before the plateau fall
+    gaps = [(sections(config)["short"] + 20, 1), (first["trigger"] + 20, 300), (first["acq_valid"] - 20, 5),
+            (first["acq_valid"], 3),
+            (second_marks["trigger"] - 10, 64), (second_marks["acq_valid"] - 43, 40),
+            (second_marks["acq_valid"] + 1, 150), (second_marks["fall"] - 40, 7)]
+    check_inside(gaps[:4], sections(config)["short"], sections(config)["ls1"], "short section gaps")
+    check_inside(gaps[4:], sections(config, second)["short"], sections(config, second)["ls1"], "short section gaps")
     await gap_run(dut, tables, config, samples, expected, gaps, "short section gaps", 601)
 
 
@@ -123,12 +125,12 @@ async def gaps_across_timing_decision(dut):
 
 @cocotb.test()
 async def gaps_across_pilot_correction(dut):
-    """A 1-cycle gap at the first NCO correction of the pilot tracker and a 300-cycle gap across the second."""
+    """A 300-cycle gap across the first NCO correction of the pilot tracker and a 1-cycle gap at the second."""
     tables = model_tables()
     config, samples, expected = slip_packet(tables, -SLIP_PPM, "top/gaps-correction", LONG_TAIL)
     corrections = tp.event_cycles(expected)[0]["corrections"]
     assert len(corrections) >= 2, f"correction gaps: the model's tracker corrects only at {corrections}"
-    gaps = [(corrections[0], 1), (corrections[1] - 150, 300)]
+    gaps = [(corrections[0] - 150, 300), (corrections[1], 1)]
     await gap_run(dut, tables, config, samples, expected, gaps, "correction gaps", 605)
 
 

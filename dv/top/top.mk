@@ -21,9 +21,8 @@ $(eval $(call top_run,errors,small,test_top_packets,long_stall|enable_cleared|re
 $(eval $(call top_run,stall,small,test_top_packets,stall_at_stated_bound))
 
 # Split on the large build, which simulates about four times slower, to keep each run near two minutes
-$(eval $(call top_run,packets,large,test_top_packets,harness|single_packet|input_counters))
+$(eval $(call top_run,packets,large,test_top_packets,harness|single_packet|input_counters|back_to_back))
 $(eval $(call top_run,packets-gaps,large,test_top_packets,input_gaps|refused_commit))
-$(eval $(call top_run,packets-b2b,large,test_top_packets,back_to_back))
 $(eval $(call top_run,drop,large,test_top_packets,long_stall))
 $(eval $(call top_run,disable,large,test_top_packets,enable_cleared))
 $(eval $(call top_run,reset,large,test_top_packets,reset_mid))
