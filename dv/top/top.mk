@@ -20,7 +20,7 @@ $(eval $(call top_run,packets,small,test_top_packets,^(?!.*(stall|enable_cleared
 $(eval $(call top_run,errors,small,test_top_packets,long_stall|enable_cleared|reset_mid))
 $(eval $(call top_run,stall,small,test_top_packets,stall_at_stated_bound))
 
-# Split on the large build, which simulates about four times slower, to keep each run near two minutes
+# Split on the large build, which simulates at half the speed, to keep each run near two minutes
 $(eval $(call top_run,packets,large,test_top_packets,harness|single_packet|input_counters|back_to_back))
 $(eval $(call top_run,packets-gaps,large,test_top_packets,input_gaps|refused_commit))
 $(eval $(call top_run,drop,large,test_top_packets,long_stall))
@@ -39,8 +39,11 @@ $(eval $(call top_run,inputs,large,test_top_antennas,saturated|valid_mismatch))
 $(eval $(call top_run,antenna-reset,large,test_top_antennas,reset_mid))
 
 # Input gaps around each acquisition step, slips followed by NCO corrections
-$(eval $(call top_run,gaps,small,test_top_gaps,gaps_in|gaps_across_timing|gaps_between))
-$(eval $(call top_run,slips,small,test_top_gaps,gaps_across_pilot|gaps_across_slip|slip_|reset_mid))
+$(eval $(call top_run,gaps,small,test_top_gaps,gaps_in_short|gaps_in_ls1))
+$(eval $(call top_run,gaps-steps,small,test_top_gaps,gaps_in_ls2|gaps_across_timing))
+$(eval $(call top_run,gaps-b2b,small,test_top_gaps,gaps_between|reset_mid))
+$(eval $(call top_run,gaps-slips,small,test_top_gaps,gaps_across_pilot|gaps_across_slip))
+$(eval $(call top_run,slips,small,test_top_gaps,slip_late|slip_early))
 $(eval $(call top_run,gaps-short,large,test_top_gaps,gaps_in_short))
 $(eval $(call top_run,gaps-ls1,large,test_top_gaps,gaps_in_ls1))
 $(eval $(call top_run,gaps-ls2,large,test_top_gaps,gaps_in_ls2))
