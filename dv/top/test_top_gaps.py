@@ -84,17 +84,17 @@ def slip_packet(tables, ppm, seed, tail=TAIL):
 
 @cocotb.test()
 async def gaps_in_short_section(dut):
-    """Gaps of 1 to 300 cycles in the short section, one across acq_valid: the model's beats for the samples."""
+    """Gaps of 1 to 300 cycles in the short section, some just after the accumulation end: the model's beats."""
     tables = model_tables()
     config = tp.settings(NUM_ANT, num_data=3)
     samples, expected, second = two_packets(tables, config, "top/gaps-short")
     first, second_marks = tp.event_cycles(expected)
 
-    # Place gaps from the section start, after the trigger, while the detector finishes and before the plateau fall
-    gaps = [(sections(config)["short"] + 20, 1), (first["trigger"] + 20, 300), (first["acq_valid"] - 20, 5),
-            (first["acq_valid"], 3),
-            (second_marks["trigger"] - 10, 64), (second_marks["acq_valid"] - 43, 40),
-            (second_marks["acq_valid"] + 1, 150), (second_marks["fall"] - 40, 7)]
+    # Place gaps from the section start, after the trigger, after the accumulation end and before the plateau fall
+    gaps = [(sections(config)["short"] + 20, 1), (first["trigger"] + 20, 300), (first["acc_end"] + 20, 5),
+            (first["acc_end"] + 46, 3),
+            (second_marks["trigger"] - 10, 64), (second_marks["acc_end"] + 3, 40),
+            (second_marks["acc_end"] + 47, 150), (second_marks["fall"] - 40, 7)]
     check_inside(gaps[:4], sections(config)["short"], sections(config)["ls1"], "short section gaps")
     check_inside(gaps[4:], sections(config, second)["short"], sections(config, second)["ls1"], "short section gaps")
     await gap_run(dut, tables, config, samples, expected, gaps, "short section gaps", 601)

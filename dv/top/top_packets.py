@@ -193,8 +193,7 @@ def event_cycles(expected):
     cycles also name the pairs around which a test places its gaps.
     """
     require_model()
-    acquisitions = [rx.smp_cycle(sample) + rx.DETECT_ACQ_LATENCY
-                    for kind, sample in expected.events if kind == "acq_valid"]
+    accumulations = [sample // 2 for kind, sample in expected.events if kind == "acq_valid"]
     marks = []
     for n, packet in enumerate(expected.packets):
         if not packet.decision.ok or not packet.windows:
@@ -203,7 +202,7 @@ def event_cycles(expected):
                        for track in packet.tracks if track.correction is not None]
         marks.append({
             "trigger": packet.trigger // 2,
-            "acq_valid": [c for c in acquisitions if c >= packet.trigger // 2][0],
+            "acc_end": [pair for pair in accumulations if pair >= packet.trigger // 2][0],
             "fall": packet.fall // 2,
             "ls1": packet.decision.start // 2,
             "ls2": packet.windows[1].start // 2 if len(packet.windows) > 1 else None,
