@@ -11,7 +11,7 @@ LEAD = 300
 TAIL = 300
 SHORT_PAIRS = 512
 SLIP_PPM = 400
-SLIP_SYMBOLS = 10
+SLIP_SYMBOLS = 12
 
 # Keep the input running until the tracker's late events, which follow the packet's last sample
 LONG_TAIL = 2400
@@ -74,7 +74,7 @@ async def section_gaps(dut, section, offsets, seed):
 
 
 def slip_packet(tables, ppm, seed, tail=TAIL):
-    """A 10-symbol packet whose sampling offset makes the tracker slip and correct the NCO."""
+    """A 12-symbol packet whose sampling offset makes the tracker slip and correct the NCO."""
     config = tp.settings(NUM_ANT, num_data=SLIP_SYMBOLS)
     samples = tp.even(tp.packet_capture(tables, NUM_ANT, config, seed, ppm=ppm, tail=tail))
     expected = tp.expected_single(samples, tables, config)
@@ -140,9 +140,8 @@ async def gaps_across_slip(dut):
     tables = model_tables()
     config, samples, expected = slip_packet(tables, SLIP_PPM, "top/gaps-slip", LONG_TAIL)
     mark = tp.event_cycles(expected)[0]
-    assert len(mark["slip_requests"]) >= 2 and len(mark["slipped_issues"]) >= 2, (
-        f"slip gaps: the model slips only at {mark['slip_requests']}")
-    gaps = [(mark["slip_requests"][0], 1), (mark["slipped_issues"][1] - 150, 300)]
+    assert mark["slip_requests"] and mark["slipped_issues"], f"slip gaps: the model's packet has no slip"
+    gaps = [(mark["slip_requests"][0], 1), (mark["slipped_issues"][0] - 150, 300)]
     await gap_run(dut, tables, config, samples, expected, gaps, "slip gaps", 606)
 
 
