@@ -140,7 +140,7 @@ async def gaps_across_slip(dut):
     tables = model_tables()
     config, samples, expected = slip_packet(tables, SLIP_PPM, "top/gaps-slip", LONG_TAIL)
     mark = tp.event_cycles(expected)[0]
-    assert mark["slip_requests"] and mark["slipped_issues"], f"slip gaps: the model's packet has no slip"
+    assert mark["slip_requests"] and mark["slipped_issues"], "slip gaps: the model's packet has no slip"
     gaps = [(mark["slip_requests"][0], 1), (mark["slipped_issues"][0] - 150, 300)]
     await gap_run(dut, tables, config, samples, expected, gaps, "slip gaps", 606)
 
