@@ -212,41 +212,40 @@ def stall_bound(cp_long, pilot_bins):
     return bound
 
 
-async def stall_case(dut, runner, tables, config, samples, ready, what):
-    """Reset, configure and stream one capture under an absolute ready pattern; return beats, status, start cycle."""
+async def stall_case(dut, runner, tables, config, samples, ready, what, count, rest=QUIET_CYCLES):
+    """Reset, configure and stream one capture under an absolute ready pattern until count beats and rest idle cycles.
+
+    Returns the beats, STATUS and the run's start cycle.
+    """
     await reset(dut)
     apb = Apb(dut)
     await configure(dut, apb, tables, config)
     valid, pairs = tp.stimulus(samples, BUILD_MASK)
     run_id = await runner.run((valid, pairs), ready, ready_default=1)
-    expected_count = 192 * config.num_data
-    await wait_beats(dut, expected_count, len(valid) + DRAIN_MARGIN, what)
-    await quiet(dut, what)
+    await wait_beats(dut, count, len(valid) + DRAIN_MARGIN, what)
+    if rest:
+        before = int(dut.beat_count.value)
+        await ClockCycles(dut.clk, rest)
+        after = int(dut.beat_count.value)
+        assert after == before, f"{what}: {after - before} unexpected beats after the expected ones"
     status = await apb.read_ok(REGS.REG_STATUS)
     return runner.beats(run_id), status, runner.start_cycle(run_id)
 
 
-async def stall_cases(dut, cp_long, origin):
-    """Stalls of the bound and one cycle more at one CP, from the visible cycle or the first tvalid."""
+async def stall_cases(dut, cp_long, origin, drop):
+    """A stall of the bound, or one cycle more, at one CP from the visible cycle or the first tvalid."""
     tables = model_tables()
     await start(dut)
     runner = Runner(dut, "stall")
-    failures = []
     cp = 128 if cp_long else 64
     config = tp.settings(NUM_ANT, cp_long=cp_long, num_data=3)
     bound = stall_bound(cp_long, tables.pilot_bins)
     samples = tp.even(tp.packet_capture(tables, NUM_ANT, config, f"top/bound{cp}", tail=200))
     expected = tp.expected_single(samples, tables, config)
 
-    # Find when the first symbol becomes visible with tready high
-    beats, status, start_cycle = await stall_case(dut, runner, tables, config, samples, None, f"CP {cp} free run")
+    # Find when the first symbol becomes visible with tready high, from the first beat of a free run
+    beats, _, start_cycle = await stall_case(dut, runner, tables, config, samples, None, f"CP {cp} free run", 1, 0)
     assert beats, f"CP {cp}: no beats without a stall"
-
-    # Go on after wrong payload, so that every stall case still reports its drop outcome
-    problems = tp.compare_beats(beats, expected.beats)
-    if problems:
-        failures.append(f"CP {cp} free run: {problems[0]}")
-        dut._log.error(failures[-1])
 
     # Index the ready pattern by cycle: entry i drives the cycle that ends at edge start + i + 1
     first_valid = beats[0].cycle - start_cycle - 1
@@ -254,57 +253,77 @@ async def stall_cases(dut, cp_long, origin):
     dut._log.info(f"CP {cp}: bound {bound}, first beat presented in pattern cycle {first_valid}")
 
     # Stall from the visible cycle or the first tvalid
-    if origin == "visible":
-        cases = [(visible, bound, False), (visible, bound + 1, True)]
+    begin, length = (visible, bound) if origin == "visible" else (first_valid, STALL_BOUND[cp_long])
+    length += int(drop)
+    what = f"CP {cp} stall {length} from {origin}"
+    if drop:
+        want = [dict(beat) for beat in expected.beats[:2 * 192]]
+        want[-1]["early_end"] = True
     else:
-        cases = [(first_valid, STALL_BOUND[cp_long], False), (first_valid, STALL_BOUND[cp_long] + 1, True)]
-    for begin, length, drop in cases:
-        what = f"CP {cp} stall {length} from {origin}"
-        ready = [1] * begin + [0] * length
-        beats, status, _ = await stall_case(dut, runner, tables, config, samples, ready, what)
-        if drop:
-            want = [dict(beat) for beat in expected.beats[:2 * 192]]
-            want[-1]["early_end"] = True
-        else:
-            want = expected.beats
-        problems = []
-        if bool(status & REGS.STATUS_DROP) != drop:
-            problems.append(f"DROP {'set' if status & REGS.STATUS_DROP else 'clear'}, expected "
-                            f"{'set' if drop else 'clear'}")
-        if len(beats) != len(want):
-            problems.append(f"{len(beats)} beats, expected {len(want)}")
-        problems += tp.compare_beats(beats, want)
-        if problems:
-            failures.append(f"{what}: {problems[0]}")
-            dut._log.error(failures[-1])
-        else:
-            dut._log.info(f"{what}: {'dropped as stated' if drop else 'nothing lost'}")
-    assert not failures, f"{len(failures)} stall cases wrong: " + "; ".join(failures)
+        want = expected.beats
+
+    # Wait two symbol periods after a drop, in which a kept third symbol would have come out
+    ready = [1] * begin + [0] * length
+    beats, status, _ = await stall_case(dut, runner, tables, config, samples, ready, what, len(want),
+                                        config.period if drop else QUIET_CYCLES)
+    problems = []
+    if bool(status & REGS.STATUS_DROP) != drop:
+        problems.append(f"DROP {'set' if status & REGS.STATUS_DROP else 'clear'}, expected "
+                        f"{'set' if drop else 'clear'}")
+    if len(beats) != len(want):
+        problems.append(f"{len(beats)} beats, expected {len(want)}")
+    problems += tp.compare_beats(beats, want)
+    assert not problems, f"{what}: {len(problems)} problems, first: {problems[0]}"
+    dut._log.info(f"{what}: {'dropped as stated' if drop else 'nothing lost'}")
     await check_assertions(dut)
 
 
 @cocotb.test()
 async def stall_at_stated_bound_cp64_visible(dut):
-    """At CP 64 a stall of the stated bound from the visible cycle loses nothing and one cycle more drops."""
-    await stall_cases(dut, 0, "visible")
+    """At CP 64 a stall of the stated bound from the visible cycle loses nothing."""
+    await stall_cases(dut, 0, "visible", False)
+
+
+@cocotb.test()
+async def stall_past_stated_bound_cp64_visible(dut):
+    """At CP 64 a stall one cycle past the stated bound from the visible cycle drops the packet and marks the early end."""
+    await stall_cases(dut, 0, "visible", True)
 
 
 @cocotb.test()
 async def stall_at_stated_bound_cp64_first_tvalid(dut):
-    """At CP 64 a stall of the stated bound from the first tvalid loses nothing and one cycle more drops."""
-    await stall_cases(dut, 0, "first tvalid")
+    """At CP 64 a stall of the stated bound from the first tvalid loses nothing."""
+    await stall_cases(dut, 0, "first tvalid", False)
+
+
+@cocotb.test()
+async def stall_past_stated_bound_cp64_first_tvalid(dut):
+    """At CP 64 a stall one cycle past the stated bound from the first tvalid drops the packet and marks the early end."""
+    await stall_cases(dut, 0, "first tvalid", True)
 
 
 @cocotb.test()
 async def stall_at_stated_bound_cp128_visible(dut):
-    """At CP 128 a stall of the stated bound from the visible cycle loses nothing and one cycle more drops."""
-    await stall_cases(dut, 1, "visible")
+    """At CP 128 a stall of the stated bound from the visible cycle loses nothing."""
+    await stall_cases(dut, 1, "visible", False)
+
+
+@cocotb.test()
+async def stall_past_stated_bound_cp128_visible(dut):
+    """At CP 128 a stall one cycle past the stated bound from the visible cycle drops the packet and marks the early end."""
+    await stall_cases(dut, 1, "visible", True)
 
 
 @cocotb.test()
 async def stall_at_stated_bound_cp128_first_tvalid(dut):
-    """At CP 128 a stall of the stated bound from the first tvalid loses nothing and one cycle more drops."""
-    await stall_cases(dut, 1, "first tvalid")
+    """At CP 128 a stall of the stated bound from the first tvalid loses nothing."""
+    await stall_cases(dut, 1, "first tvalid", False)
+
+
+@cocotb.test()
+async def stall_past_stated_bound_cp128_first_tvalid(dut):
+    """At CP 128 a stall one cycle past the stated bound from the first tvalid drops the packet and marks the early end."""
+    await stall_cases(dut, 1, "first tvalid", True)
 
 
 @cocotb.test()

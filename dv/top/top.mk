@@ -18,7 +18,8 @@ $(eval $(call top_run,regs,large,test_top_regs,.))
 # Packets on normal traffic, then drop, disable and reset, then the stall bound
 $(eval $(call top_run,packets,small,test_top_packets,^(?!.*(stall|enable_cleared|reset_mid))))
 $(eval $(call top_run,errors,small,test_top_packets,long_stall|enable_cleared|reset_mid))
-$(eval $(call top_run,stall,small,test_top_packets,stall_at_stated_bound))
+$(eval $(call top_run,stall,small,test_top_packets,stated_bound_cp64))
+$(eval $(call top_run,stall-cp128,small,test_top_packets,stated_bound_cp128))
 
 # Split on the large build, which simulates at half the speed, to keep each run near two minutes
 $(eval $(call top_run,packets,large,test_top_packets,harness|single_packet|input_counters|back_to_back))
@@ -26,10 +27,14 @@ $(eval $(call top_run,packets-gaps,large,test_top_packets,input_gaps|refused_com
 $(eval $(call top_run,drop,large,test_top_packets,long_stall))
 $(eval $(call top_run,disable,large,test_top_packets,enable_cleared))
 $(eval $(call top_run,reset,large,test_top_packets,reset_mid))
-$(eval $(call top_run,stall-cp64-visible,large,test_top_packets,stall_at_stated_bound_cp64_visible))
-$(eval $(call top_run,stall-cp64-tvalid,large,test_top_packets,stall_at_stated_bound_cp64_first))
-$(eval $(call top_run,stall-cp128-visible,large,test_top_packets,stall_at_stated_bound_cp128_visible))
-$(eval $(call top_run,stall-cp128-tvalid,large,test_top_packets,stall_at_stated_bound_cp128_first))
+$(eval $(call top_run,stall-bound-cp64-visible,large,test_top_packets,stall_at_stated_bound_cp64_visible))
+$(eval $(call top_run,stall-past-cp64-visible,large,test_top_packets,stall_past_stated_bound_cp64_visible))
+$(eval $(call top_run,stall-bound-cp64-tvalid,large,test_top_packets,stall_at_stated_bound_cp64_first_tvalid))
+$(eval $(call top_run,stall-past-cp64-tvalid,large,test_top_packets,stall_past_stated_bound_cp64_first_tvalid))
+$(eval $(call top_run,stall-bound-cp128-visible,large,test_top_packets,stall_at_stated_bound_cp128_visible))
+$(eval $(call top_run,stall-past-cp128-visible,large,test_top_packets,stall_past_stated_bound_cp128_visible))
+$(eval $(call top_run,stall-bound-cp128-tvalid,large,test_top_packets,stall_at_stated_bound_cp128_first_tvalid))
+$(eval $(call top_run,stall-past-cp128-tvalid,large,test_top_packets,stall_past_stated_bound_cp128_first_tvalid))
 
 # Dead, stuck and overdriven antennas, the mask and valid disagreement
 $(eval $(call top_run,dead,large,test_top_antennas,dead_antenna))
