@@ -5,15 +5,14 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
-from ck_model import air
+from ck_model import air, chest
 from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, idle_inputs, reset, start
 
 BUILD_MASK = (1 << NUM_ANT) - 1
 
-# Reset smoothing windows, one row per half-width
-FLAT_WINDOWS = [[256, 0, 0, 0, 0], [86, 85, 0, 0, 0], [52, 51, 51, 0, 0], [40, 36, 36, 36, 0], [40, 36, 36, 36, 0]]
-SMOOTH_SETS = 5
-SMOOTH_TAPS = 5
+# Smoothing windows, one set per half-width h of taps 0 to SMOOTH_HALF
+SMOOTH_SETS = REGS.SMOOTH_HALF + 1
+SMOOTH_TAPS = REGS.SMOOTH_HALF + 1
 COUNTERS = [0, 1, 2, 3, 4, 5, 8, 9, 10, 11]
 
 # Writable bits of every read-write register
@@ -31,9 +30,10 @@ RW_MASKS = {
     REGS.REG_DET0: 0xFFFFFF,
     REGS.REG_DET1: REGS.DET1_ACC_LEN_MASK | REGS.DET1_FALL_TIMEOUT_MASK,
 }
+# Taps past a set's half-width read zero and ignore writes
 for h in range(SMOOTH_SETS):
     for j in range(SMOOTH_TAPS):
-        RW_MASKS[REGS.REG_SMOOTH_TAP(h, j)] = REGS.SMOOTH_TAP_MASK
+        RW_MASKS[REGS.REG_SMOOTH_TAP(h, j)] = REGS.SMOOTH_TAP_MASK if j <= h else 0
 
 TABLE_WORDS = (
     [REGS.REG_SHORT_COEF(w) for w in range(REGS.SHORT_COEF_WORDS)]
@@ -51,6 +51,7 @@ WRITE_ONLY = [REGS.REG_COMMIT, REGS.REG_CNT_CLEAR]
 
 # Addresses between and beyond the mapped ones, and unaligned ones
 UNMAPPED = [0x01C, 0x03C, 0x0A4, 0x0BC, 0x0C8, 0x0FC, 0x120, 0x138, 0x158, 0x15C, 0x170, 0x3FC,
+            REGS.REG_SMOOTH_TAP(0, SMOOTH_TAPS), REGS.REG_SMOOTH_TAP(8, 15), REGS.REG_SMOOTH_TAP(8, 15) + 4,
             0x420, 0x4FC, 0x680, 0x6FC, 0x740, 0x800, 0xFFC, 0x005, 0x402, 0x703]
 
 
@@ -66,7 +67,7 @@ def reset_values():
         REGS.REG_IRQ_PENDING: 0,
         REGS.REG_PKT: BUILD_MASK << REGS.PKT_ANT_MASK_SHIFT | 8 << REGS.PKT_NUM_DATA_SHIFT,
         REGS.REG_FFT: 0x155,
-        REGS.REG_TIMING0: 64 << REGS.TIMING0_NC_SHIFT | 1 << REGS.TIMING0_BACKOFF_SHIFT
+        REGS.REG_TIMING0: 60 << REGS.TIMING0_NC_SHIFT | 1 << REGS.TIMING0_BACKOFF_SHIFT
         | 16 << REGS.TIMING0_TOL_SHIFT | 64 << REGS.TIMING0_PEAK_SHIFT,
         REGS.REG_TIMING1: (-32 & REGS.TIMING1_OFFSET_MASK) | 480 << REGS.TIMING1_LEN_SHIFT,
         REGS.REG_TRACK: 1 << REGS.TRACK_PHASE_GAIN_SHIFT | 3 << REGS.TRACK_FREQ_GAIN_SHIFT
@@ -74,13 +75,13 @@ def reset_values():
         REGS.REG_EQ: 45 << REGS.EQ_OUT_SCALE_SHIFT | 16 << REGS.EQ_WEIGHT_SCALE_SHIFT,
         REGS.REG_SMOOTH: REGS.SMOOTH_EN,
         REGS.REG_DET0: 128 << REGS.DET0_PLATEAU_FRAC_SHIFT | 32 << REGS.DET0_PLATEAU_HOLD_SHIFT
-        | 40 << REGS.DET0_CONFIRM_FRAC_SHIFT,
+        | 20 << REGS.DET0_CONFIRM_FRAC_SHIFT,
         REGS.REG_DET1: 512 << REGS.DET1_ACC_LEN_SHIFT | 2048 << REGS.DET1_FALL_TIMEOUT_SHIFT,
         REGS.REG_CNT_CLEAR: 0,
     }
-    for h, taps in enumerate(FLAT_WINDOWS):
+    for h, taps in enumerate(chest.reset_taps()):
         for j, tap in enumerate(taps):
-            values[REGS.REG_SMOOTH_TAP(h, j)] = tap
+            values[REGS.REG_SMOOTH_TAP(h, j)] = int(tap) & REGS.SMOOTH_TAP_MASK
     for address in RESULTS:
         values[address] = 0
     for n in COUNTERS:
