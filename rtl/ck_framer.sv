@@ -73,13 +73,13 @@ module ck_framer
   logic                                            slip_take;
   logic           [     PIDX_W-1:0]                head_base;
   logic                                            head_odd;
-  logic           [     PIDX_W-1:0]                head_lead;
-  logic                                            head_present;
   logic           [  WIN_CNT_W-1:0]                slip_target;
   logic           [    NUM_PKT-1:0]                slip_hit;
   logic           [    NUM_PKT-1:0]                pend_due;
   logic           [    NUM_PKT-1:0][   SIDX_W-1:0] rec_issue_start;
   logic           [    NUM_PKT-1:0][   SIDX_W-1:0] rec_slip_start;
+  logic           [    NUM_PKT-1:0][   PIDX_W-1:0] rec_lead;
+  logic           [    NUM_PKT-1:0]                rec_present;
 
   // Window read
   logic                                            reading_q;
@@ -97,11 +97,25 @@ module ck_framer
   // Select the head record
   assign head_base = rec_start_q[head_q][SIDX_W-1:1];
   assign head_odd = rec_start_q[head_q][0];
-  assign head_lead = buf_wr_next_pidx - head_base;
 
-  // Check that the window's last pair has been written
-  assign head_present = !head_lead[PIDX_W-1]
-      && (head_lead > EVEN_SPAN || (head_lead == EVEN_SPAN && !head_odd));
+  // Check that each record's next window has its last pair written
+  // A due slip moves the start only at the end of this cycle, so check the last pair of the
+  // moved start instead. An early slip ends the window on pair base + 255 and a late one on
+  // base + 256, whatever the parity of the start. The head is selected after the check, which
+  // keeps head_q off the subtraction.
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PKT; p++) begin
+      rec_lead[p] = buf_wr_next_pidx - rec_start_q[p][SIDX_W-1:1];
+      if (!pend_due[p]) begin
+        rec_present[p] = !rec_lead[p][PIDX_W-1] && (rec_lead[p] > EVEN_SPAN
+            || (rec_lead[p] == EVEN_SPAN && !rec_start_q[p][0]));
+      end else if (rec_pend_late_q[p]) begin
+        rec_present[p] = !rec_lead[p][PIDX_W-1] && rec_lead[p] > EVEN_SPAN;
+      end else begin
+        rec_present[p] = !rec_lead[p][PIDX_W-1] && rec_lead[p] >= EVEN_SPAN;
+      end
+    end
+  end
 
   // Decide the issue
   assign issue = rec_active_q[head_q] && present_q && gap_q == '0 && !changed_q && !reading_q
@@ -190,8 +204,8 @@ module ck_framer
       changed_q <= 1'b0;
       gap_q     <= '0;
     end else begin
-      present_q <= head_present;
-      changed_q <= (dec_valid && dec_ok) || slip_take || |pend_due;
+      present_q <= rec_present[head_q];
+      changed_q <= (dec_valid && dec_ok) || slip_take;
       if (issue) begin
         gap_q <= half_period(ctx_slots[head_q].cp_long) - GAP_W'(1'b1);
       end else if (gap_q != '0) begin
@@ -357,6 +371,9 @@ module ck_framer
   assert property (@(posedge clk) disable iff (!rst_n)
       issue |-> !(rec_pend_q[head_q] && rec_pend_win_q[head_q] == rec_count_q[head_q]))
   else $error("ck_framer: window issued before its slip was applied");
+
+  assert property (@(posedge clk) disable iff (!rst_n) |pend_due |-> $past(issue || slip_take))
+  else $error("ck_framer: waiting slip came due other than after an issue or its acceptance");
 
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !reading_q)
   else $error("ck_framer: window issued while another is read");
