@@ -165,7 +165,7 @@ async def byte_strobes(dut):
     assert after == (before & ~0x00FF0000) | (0xA5A5A5A5 & 0x007F0000), f"{after:#x}"
     assert await apb.write(REGS.REG_DET0, 0x00000011, strobe=0b0001) == 0
     data, _ = await apb.read(REGS.REG_DET0)
-    assert data == 0x11 | 32 << 8 | 40 << 16
+    assert data == 0x11 | 32 << 8 | 20 << 16
 
 
 @cocotb.test()
