@@ -16,6 +16,7 @@ module ck_framer_formal
     input logic           [         SIDX_W-1:0] dec_start_sidx,
     input logic                                 slip_valid,
     input ck_slip_req_t                         slip_req,
+    input logic           [        SYM_CNT_W:0] slip_win,
     input logic           [         PIDX_W-1:0] buf_wr_next_pidx,
     input ck_derot_pair_t [CK_CFG_BUILD.num_ant-1:0] buf_rd_data,
     input logic           [                1:0][VER_W-1:0] buf_rd_ver
@@ -38,6 +39,7 @@ module ck_framer_formal
 
   logic slip_ack;
   ck_slip_req_t slip_ack_req;
+  logic [SYM_CNT_W:0] slip_ack_win;
   logic buf_rd_en;
   logic [PIDX_W-1:0] buf_rd_pidx;
   logic buf_keep_valid;
@@ -60,8 +62,10 @@ module ck_framer_formal
       .dec_start_sidx  (dec_start_sidx),
       .slip_valid      (slip_valid),
       .slip_req        (slip_req),
+      .slip_win        (slip_win),
       .slip_ack        (slip_ack),
       .slip_ack_req    (slip_ack_req),
+      .slip_ack_win    (slip_ack_win),
       .buf_wr_next_pidx(buf_wr_next_pidx),
       .buf_rd_en       (buf_rd_en),
       .buf_rd_pidx     (buf_rd_pidx),
@@ -182,21 +186,171 @@ module ck_framer_formal
     end
   end
 
-  // Remember slips for packets without windows to come
-  logic stray_slip_q;
+  // Count the windows issued for each packet
+  // Reads come in groups of WINDOW + 1 from the cycle after an issue, so a read
+  // group younger than four cycles is a window whose tag has not left yet. Its
+  // packet is unknown, so it counts for both packets.
+  localparam int unsigned WIN_W = SYM_CNT_W + 1;
+  localparam logic [WIN_W-1:0] SLIP_DISTANCE = WIN_W'(6);
+  localparam logic [WIN_W-1:0] MAX_SLIP_WIN = WIN_W'((1 << WIN_W) - 7);
+  localparam logic [2:0] DECISION_TO_TAG = 3'd3;
+  localparam logic [COUNT_W-1:0] TAG_READ = COUNT_W'(3);
+
+  logic [COUNT_W-1:0] read_phase;
+  logic read_recent;
+  logic read_start;
+  logic [1:0][WIN_W-1:0] seen;
+  logic [1:0][WIN_W:0] issued;
+  logic counted;
+
+  assign read_recent = buf_rd_en && read_phase <= TAG_READ;
+  assign read_start = buf_rd_en && read_phase == '0;
+  assign counted = win_first && since_decision[win_tag.pkt] >= DECISION_TO_TAG;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      issued[p] = {1'b0, seen[p]} + (WIN_W + 1)'(read_recent);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stray_slip_q <= 1'b0;
-    end else begin
-      stray_slip_q <= slip_valid && !live[slip_req.pkt];
+      read_phase <= '0;
+    end else if (buf_rd_en) begin
+      read_phase <= read_phase == COUNT_W'(WINDOW) ? '0 : read_phase + 1'b1;
     end
+  end
+
+  // Classify slip requests by the slip rule
+  logic [WIN_W-1:0] slip_target;
+  logic [WIN_W:0] slip_limit;
+  logic slip_accept;
+  logic [1:0] slip_waiting;
+
+  assign slip_target = slip_win + SLIP_DISTANCE;
+  assign slip_limit = (WIN_W + 1)'(num_data[slip_req.pkt]) + 1'b1;
+  assign slip_accept = slip_valid && !seq_abort && live[slip_req.pkt]
+      && {1'b0, slip_target} <= slip_limit;
+
+  // Follow the expected start of each packet's next window
+  // A slip accepted after the previous one's window was issued but before its
+  // tag left pushes the previous one into the carried slot.
+  logic [1:0][SIDX_W-1:0] next_start;
+  logic [1:0] pending;
+  logic [1:0] pending_late;
+  logic [1:0][WIN_W-1:0] pending_target;
+  logic [1:0] carried;
+  logic [1:0] carried_late;
+  logic [SIDX_W-1:0] tag_start;
+  logic tag_pending;
+  logic tag_slipped;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      slip_waiting[p] = pending[p] && {1'b0, pending_target[p]} >= issued[p];
+    end
+    tag_pending = pending[win_tag.pkt] && pending_target[win_tag.pkt] == seen[win_tag.pkt];
+    tag_slipped = carried[win_tag.pkt] || tag_pending;
+    tag_start = next_start[win_tag.pkt];
+    if (carried[win_tag.pkt]) begin
+      tag_start = carried_late[win_tag.pkt] ? tag_start + 1'b1 : tag_start - 1'b1;
+    end else if (tag_pending) begin
+      tag_start = pending_late[win_tag.pkt] ? tag_start + 1'b1 : tag_start - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen <= '0;
+      next_start <= '0;
+      pending <= '0;
+      pending_late <= '0;
+      pending_target <= '0;
+      carried <= '0;
+      carried_late <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (decision && dec_pkt == p[0]) begin
+          seen[p] <= '0;
+          next_start[p] <= dec_start_sidx;
+          pending[p] <= 1'b0;
+          carried[p] <= 1'b0;
+        end else if (counted && win_tag.pkt == p[0]) begin
+          seen[p] <= seen[p] + 1'b1;
+          next_start[p] <= tag_start + SIDX_W'(symbol_period(cp_long[p]));
+          if (carried[p]) begin
+            carried[p] <= 1'b0;
+          end else if (tag_pending) begin
+            pending[p] <= 1'b0;
+          end
+        end
+        if (slip_accept && slip_req.pkt == p[0]) begin
+          if (pending[p] && !(counted && win_tag.pkt == p[0] && tag_pending)) begin
+            carried[p] <= 1'b1;
+            carried_late[p] <= pending_late[p];
+          end
+          pending[p] <= 1'b1;
+          pending_late[p] <= slip_req.late;
+          pending_target[p] <= slip_target;
+        end
+      end
+    end
+  end
+
+  // Keep slip requests to the contract
+  // Whether the window at the count is being issued shows one cycle later as
+  // the first read of a group, so that part of the rule is assumed then.
+  logic slip_at_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_at_count_q <= 1'b0;
+    end else begin
+      slip_at_count_q <= slip_valid && {1'b0, slip_target} == issued[slip_req.pkt];
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      if (slip_valid) begin
+        assume (slip_win <= MAX_SLIP_WIN);
+        assume ({1'b0, slip_target} >= issued[slip_req.pkt]);
+      end
+      assume (!(slip_accept && slip_waiting[slip_req.pkt]));
+      assume (!(slip_at_count_q && read_start));
+    end
+  end
+
+  // Remember the last request
+  logic slip_valid_q;
+  logic slip_accept_q;
+  ck_slip_req_t slip_req_q;
+  logic [WIN_W-1:0] slip_target_q;
+  logic [1:0][VER_W-1:0] ver_q;
+  logic [1:0][VER_W-1:0] ver_qq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_valid_q <= 1'b0;
+      slip_accept_q <= 1'b0;
+      slip_req_q <= '0;
+      slip_target_q <= '0;
+    end else begin
+      slip_valid_q <= slip_valid;
+      slip_accept_q <= slip_accept;
+      slip_req_q <= slip_req;
+      slip_target_q <= slip_target;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ver_q <= buf_rd_ver;
+    ver_qq <= ver_q;
   end
 
   // Window properties
   always_comb begin
     if (started && rst_n) begin
-      finished_slip_unacknowledged : assert (!stray_slip_q || !slip_ack);
       first_in_window : assert (!win_first || win_valid);
       window_continues : assert (!(win_valid && !win_first)
           || (window_count != '0 && window_count != COUNT_W'(WINDOW)));
@@ -207,12 +361,27 @@ module ck_framer_formal
     end
   end
 
-  // Compare with a copy that never sees slips for finished packets
+  // Slip properties
+  // The first read of a window is three reads before its tag, and the tag's
+  // NCO version picks the element of the window's first sample.
+  always_comb begin
+    if (started && rst_n) begin
+      discarded_slip_unacknowledged : assert (!(slip_valid_q && !slip_accept_q) || !slip_ack);
+      accepted_slip_acknowledged : assert (slip_ack == slip_accept_q);
+      slip_ack_window : assert (!slip_ack
+          || (slip_ack_req == slip_req_q && slip_ack_win == slip_target_q));
+      slip_moves_window : assert (!counted || (buf_rd_en
+          && buf_rd_pidx == PIDX_W'(tag_start >> 1) + PIDX_W'(TAG_READ)
+          && win_tag.nco_ver == ver_qq[tag_start[0]] && win_tag.slip == tag_slipped));
+    end
+  end
+
+  // Compare with a copy that never sees discarded slips
   if (MITER) begin : g_miter
-    logic stray;
     logic reference_slip_valid;
     logic reference_slip_ack;
     ck_slip_req_t reference_slip_ack_req;
+    logic [SYM_CNT_W:0] reference_slip_ack_win;
     logic reference_rd_en;
     logic [PIDX_W-1:0] reference_rd_pidx;
     logic reference_keep_valid;
@@ -224,8 +393,7 @@ module ck_framer_formal
     logic reference_pkt_done;
     logic reference_pkt_done_pkt;
 
-    assign stray = slip_valid && !live[slip_req.pkt];
-    assign reference_slip_valid = slip_valid && !stray;
+    assign reference_slip_valid = slip_accept;
 
     // Write the alignment buffer one pair at a time
     // Both copies read the same pairs, so the comparison leaves out the window
@@ -256,8 +424,10 @@ module ck_framer_formal
         .dec_start_sidx  (dec_start_sidx),
         .slip_valid      (reference_slip_valid),
         .slip_req        (slip_req),
+        .slip_win        (slip_win),
         .slip_ack        (reference_slip_ack),
         .slip_ack_req    (reference_slip_ack_req),
+        .slip_ack_win    (reference_slip_ack_win),
         .buf_wr_next_pidx(buf_wr_next_pidx),
         .buf_rd_en       (reference_rd_en),
         .buf_rd_pidx     (reference_rd_pidx),
@@ -273,11 +443,12 @@ module ck_framer_formal
         .pkt_done_pkt    (reference_pkt_done_pkt)
     );
 
-    // Finished-packet slip property
+    // Discarded slip property
     always_comb begin
       if (started && rst_n) begin
-        finished_slip_ignored : assert (slip_ack == reference_slip_ack
-            && (!slip_ack || slip_ack_req == reference_slip_ack_req)
+        discarded_slip_ignored : assert (slip_ack == reference_slip_ack
+            && (!slip_ack || (slip_ack_req == reference_slip_ack_req
+            && slip_ack_win == reference_slip_ack_win))
             && buf_rd_en == reference_rd_en
             && (!buf_rd_en || buf_rd_pidx == reference_rd_pidx)
             && buf_keep_valid == reference_keep_valid

@@ -15,8 +15,10 @@ module ck_framer_sva
     input logic [SIDX_W-1:0]                dec_start_sidx,
     input logic                             slip_valid,
     input ck_slip_req_t                     slip_req,
+    input logic [SYM_CNT_W:0]               slip_win,
     input logic                             slip_ack,
     input ck_slip_req_t                     slip_ack_req,
+    input logic [SYM_CNT_W:0]               slip_ack_win,
     input logic [PIDX_W-1:0]                buf_wr_next_pidx,
     input logic                             buf_rd_en,
     input logic [PIDX_W-1:0]                buf_rd_pidx,
@@ -97,11 +99,132 @@ module ck_framer_sva
     end
   end
 
-  // Run a copy that never sees slips for finished packets
-  logic stray;
-  logic reference_slip_valid;
+  // Count the windows issued for each packet
+  // Reads come in groups of WINDOW + 1 from the cycle after an issue, so a read
+  // group younger than four cycles is a window whose tag has not left yet. Its
+  // packet is unknown, so it counts for both packets.
+  localparam int unsigned WIN_W = SYM_CNT_W + 1;
+  localparam logic [WIN_W-1:0] SLIP_DISTANCE = WIN_W'(6);
+  localparam logic [WIN_W-1:0] MAX_SLIP_WIN = WIN_W'((1 << WIN_W) - 7);
+  localparam logic [2:0] DECISION_TO_TAG = 3'd3;
+  localparam logic [COUNT_W-1:0] TAG_READ = COUNT_W'(3);
+
+  logic [COUNT_W-1:0] read_phase;
+  logic read_recent;
+  logic read_start;
+  logic [1:0][WIN_W-1:0] seen;
+  logic [1:0][WIN_W:0] issued;
+  logic counted;
+
+  assign read_recent = buf_rd_en && read_phase <= TAG_READ;
+  assign read_start = buf_rd_en && read_phase == '0;
+  assign counted = win_first && since_decision[win_tag.pkt] >= DECISION_TO_TAG;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      issued[p] = {1'b0, seen[p]} + (WIN_W + 1)'(read_recent);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_phase <= '0;
+    end else if (buf_rd_en) begin
+      read_phase <= read_phase == COUNT_W'(WINDOW) ? '0 : read_phase + 1'b1;
+    end
+  end
+
+  // Classify slip requests by the slip rule
+  logic [WIN_W-1:0] slip_target;
+  logic [WIN_W:0] slip_limit;
+  logic slip_accept;
+  logic slip_discard;
+  logic [1:0] slip_waiting;
+
+  assign slip_target = slip_win + SLIP_DISTANCE;
+  assign slip_limit = (WIN_W + 1)'(ctx_slots[slip_req.pkt].num_data) + 1'b1;
+  assign slip_accept = slip_valid && !seq_abort && live[slip_req.pkt]
+      && {1'b0, slip_target} <= slip_limit;
+  assign slip_discard = slip_valid && !slip_accept;
+
+  // Follow the expected start of each packet's next window
+  // A slip accepted after the previous one's window was issued but before its
+  // tag left pushes the previous one into the carried slot.
+  logic [1:0][SIDX_W-1:0] next_start;
+  logic [1:0] pending;
+  logic [1:0] pending_late;
+  logic [1:0][WIN_W-1:0] pending_target;
+  logic [1:0] carried;
+  logic [1:0] carried_late;
+  logic [SIDX_W-1:0] tag_start;
+  logic tag_pending;
+  logic tag_slipped;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      slip_waiting[p] = pending[p] && {1'b0, pending_target[p]} >= issued[p];
+    end
+    tag_pending = pending[win_tag.pkt] && pending_target[win_tag.pkt] == seen[win_tag.pkt];
+    tag_slipped = carried[win_tag.pkt] || tag_pending;
+    tag_start = next_start[win_tag.pkt];
+    if (carried[win_tag.pkt]) begin
+      tag_start = carried_late[win_tag.pkt] ? tag_start + 1'b1 : tag_start - 1'b1;
+    end else if (tag_pending) begin
+      tag_start = pending_late[win_tag.pkt] ? tag_start + 1'b1 : tag_start - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen <= '0;
+      next_start <= '0;
+      pending <= '0;
+      pending_late <= '0;
+      pending_target <= '0;
+      carried <= '0;
+      carried_late <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (decision && dec_pkt == p[0]) begin
+          seen[p] <= '0;
+          next_start[p] <= dec_start_sidx;
+          pending[p] <= 1'b0;
+          carried[p] <= 1'b0;
+        end else if (counted && win_tag.pkt == p[0]) begin
+          seen[p] <= seen[p] + 1'b1;
+          next_start[p] <= tag_start + SIDX_W'(symbol_period(ctx_slots[p].cp_long));
+          if (carried[p]) begin
+            carried[p] <= 1'b0;
+          end else if (tag_pending) begin
+            pending[p] <= 1'b0;
+          end
+        end
+        if (slip_accept && slip_req.pkt == p[0]) begin
+          if (pending[p] && !(counted && win_tag.pkt == p[0] && tag_pending)) begin
+            carried[p] <= 1'b1;
+            carried_late[p] <= pending_late[p];
+          end
+          pending[p] <= 1'b1;
+          pending_late[p] <= slip_req.late;
+          pending_target[p] <= slip_target;
+        end
+      end
+    end
+  end
+
+  // Delay the read versions to the tag
+  logic [1:0][VER_W-1:0] ver_q;
+  logic [1:0][VER_W-1:0] ver_qq;
+
+  always_ff @(posedge clk) begin
+    ver_q <= buf_rd_ver;
+    ver_qq <= ver_q;
+  end
+
+  // Run a copy that never sees discarded slips
   logic reference_slip_ack;
   ck_slip_req_t reference_slip_ack_req;
+  logic [SYM_CNT_W:0] reference_slip_ack_win;
   logic reference_rd_en;
   logic [PIDX_W-1:0] reference_rd_pidx;
   logic reference_keep_valid;
@@ -112,9 +235,6 @@ module ck_framer_sva
   ck_tag_t reference_win_tag;
   logic reference_pkt_done;
   logic reference_pkt_done_pkt;
-
-  assign stray = slip_valid && !live[slip_req.pkt];
-  assign reference_slip_valid = slip_valid && !stray;
 
   ck_framer #(
       .CFG(CFG)
@@ -127,10 +247,12 @@ module ck_framer_sva
       .dec_ok          (dec_ok),
       .dec_pkt         (dec_pkt),
       .dec_start_sidx  (dec_start_sidx),
-      .slip_valid      (reference_slip_valid),
+      .slip_valid      (slip_accept),
       .slip_req        (slip_req),
+      .slip_win        (slip_win),
       .slip_ack        (reference_slip_ack),
       .slip_ack_req    (reference_slip_ack_req),
+      .slip_ack_win    (reference_slip_ack_win),
       .buf_wr_next_pidx(buf_wr_next_pidx),
       .buf_rd_en       (reference_rd_en),
       .buf_rd_pidx     (reference_rd_pidx),
@@ -148,12 +270,21 @@ module ck_framer_sva
 
   // Count what the properties have seen
   int unsigned windows_seen = 0;
-  int unsigned stray_slips = 0;
+  int unsigned accepted_slips = 0;
+  int unsigned discarded_slips = 0;
+  int unsigned late_slips = 0;
+  int unsigned slips_at_count = 0;
+  int unsigned slipped_windows = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
       windows_seen <= windows_seen + 32'(win_first);
-      stray_slips <= stray_slips + 32'(stray);
+      accepted_slips <= accepted_slips + 32'(slip_accept);
+      discarded_slips <= discarded_slips + 32'(slip_discard);
+      late_slips <= late_slips + 32'(slip_accept && slip_req.late);
+      slips_at_count <= slips_at_count
+          + 32'(slip_accept && {1'b0, slip_target} == issued[slip_req.pkt]);
+      slipped_windows <= slipped_windows + 32'(counted && tag_slipped);
     end
   end
 
@@ -180,19 +311,52 @@ module ck_framer_sva
     !win_first |-> $stable(win_tag))
   else $error("ck_framer_sva: tag changed outside win_first");
 
-  // Finished-packet slip properties
-  finished_slip_unacknowledged : assert property (@(posedge clk) disable iff (!rst_n)
-    stray |=> !slip_ack)
-  else $error("ck_framer_sva: a slip for a finished packet was acknowledged");
+  // Slip contract of the stimulus
+  slip_contract_window : assert property (@(posedge clk) disable iff (!rst_n)
+    slip_valid |-> slip_win <= MAX_SLIP_WIN && {1'b0, slip_target} >= issued[slip_req.pkt])
+  else $error("ck_framer_sva: slip for window %0d of packet %0d, %0d windows issued",
+      $sampled(slip_target), $sampled(slip_req.pkt), $sampled(issued[slip_req.pkt]));
 
-  finished_slip_ignored : assert property (@(posedge clk) disable iff (!rst_n)
-    slip_ack == reference_slip_ack && (!slip_ack || slip_ack_req == reference_slip_ack_req)
+  slip_contract_issue : assert property (@(posedge clk) disable iff (!rst_n)
+    slip_valid && {1'b0, slip_target} == issued[slip_req.pkt] |=> !read_start)
+  else $error("ck_framer_sva: slip for a window issued in the same cycle");
+
+  slip_contract_waiting : assert property (@(posedge clk) disable iff (!rst_n)
+    !(slip_accept && slip_waiting[slip_req.pkt]))
+  else $error("ck_framer_sva: second slip while one waits");
+
+  // Slip properties
+  discarded_slip_unacknowledged : assert property (@(posedge clk) disable iff (!rst_n)
+    slip_discard |=> !slip_ack)
+  else $error("ck_framer_sva: a discarded slip was acknowledged");
+
+  accepted_slip_acknowledged : assert property (@(posedge clk) disable iff (!rst_n)
+    slip_accept |=> slip_ack)
+  else $error("ck_framer_sva: an accepted slip was not acknowledged");
+
+  slip_ack_window : assert property (@(posedge clk) disable iff (!rst_n)
+    slip_ack |-> $past(slip_accept) && slip_ack_req == $past(slip_req)
+        && slip_ack_win == $past(slip_target))
+  else $error("ck_framer_sva: acknowledged window %0d, expected %0d", $sampled(slip_ack_win),
+      $past(slip_target));
+
+  slip_moves_window : assert property (@(posedge clk) disable iff (!rst_n)
+    counted |-> buf_rd_en && buf_rd_pidx == PIDX_W'(tag_start >> 1) + PIDX_W'(TAG_READ)
+        && win_tag.nco_ver == ver_qq[tag_start[0]] && win_tag.slip == tag_slipped)
+  else $error("ck_framer_sva: window %0d of packet %0d starts at pair %0d, expected sample %0d",
+      $sampled(seen[win_tag.pkt]), $sampled(win_tag.pkt), $sampled(buf_rd_pidx) - 3,
+      $sampled(tag_start));
+
+  discarded_slip_ignored : assert property (@(posedge clk) disable iff (!rst_n)
+    slip_ack == reference_slip_ack
+        && (!slip_ack || slip_ack_req == reference_slip_ack_req
+        && slip_ack_win == reference_slip_ack_win)
         && buf_rd_en == reference_rd_en && (!buf_rd_en || buf_rd_pidx == reference_rd_pidx)
         && buf_keep_valid == reference_keep_valid
         && (!buf_keep_valid || buf_keep_pidx == reference_keep_pidx)
         && win_valid == reference_win_valid && win_first == reference_win_first
         && (!win_valid || win_data == reference_win_data) && win_tag == reference_win_tag
         && pkt_done == reference_pkt_done && (!pkt_done || pkt_done_pkt == reference_pkt_done_pkt))
-  else $error("ck_framer_sva: a slip for a finished packet changed the framer's outputs");
+  else $error("ck_framer_sva: a discarded slip changed the framer's outputs");
 
 endmodule

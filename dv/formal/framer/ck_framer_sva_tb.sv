@@ -16,8 +16,10 @@ module ck_framer_sva_tb;
   logic [SIDX_W-1:0] dec_start_sidx;
   logic slip_valid;
   ck_slip_req_t slip_req;
+  logic [SYM_CNT_W:0] slip_win;
   logic slip_ack;
   ck_slip_req_t slip_ack_req;
+  logic [SYM_CNT_W:0] slip_ack_win;
   logic [PIDX_W-1:0] buf_wr_next_pidx;
   logic buf_rd_en;
   logic [PIDX_W-1:0] buf_rd_pidx;
@@ -48,8 +50,10 @@ module ck_framer_sva_tb;
       .dec_start_sidx  (dec_start_sidx),
       .slip_valid      (slip_valid),
       .slip_req        (slip_req),
+      .slip_win        (slip_win),
       .slip_ack        (slip_ack),
       .slip_ack_req    (slip_ack_req),
+      .slip_ack_win    (slip_ack_win),
       .buf_wr_next_pidx(buf_wr_next_pidx),
       .buf_rd_en       (buf_rd_en),
       .buf_rd_pidx     (buf_rd_pidx),
@@ -78,10 +82,50 @@ module ck_framer_sva_tb;
     buf_rd_ver <= 8'($urandom());
   end
 
-  // Request slips for either packet bit at random
-  always @(posedge clk) begin
-    slip_valid <= $urandom_range(40) == 0;
-    slip_req <= 2'($urandom());
+  // Request slips under the slip rule
+  // Requests change at the falling edge, where the checker's window count holds
+  // for the cycle of the request. A slip for the window at the count is sent
+  // only while the spacing rule keeps that window from being issued.
+  localparam int unsigned SLIP_DISTANCE = 6;
+  localparam int unsigned ISSUE_HOLD = symbol_period(1'b0) / 2 - 1;
+
+  always @(negedge clk) begin
+    logic packet;
+    int unsigned lowest;
+    int unsigned last;
+    int unsigned target;
+    if (!rst_n || $urandom_range(40) != 0) begin
+      slip_valid <= 1'b0;
+    end else begin
+      packet = 1'($urandom());
+      lowest = u_sva.issued[packet];
+      if (!(u_sva.buf_rd_en && u_sva.read_phase < ISSUE_HOLD)) begin
+        lowest++;
+      end
+      if (lowest < SLIP_DISTANCE) begin
+        lowest = SLIP_DISTANCE;
+      end
+      last = ctx_slots[packet].num_data + 1;
+
+      // Pick the boundary, a window up to the packet's last, or one past it
+      case ($urandom_range(3))
+        0: target = lowest;
+        1: target = lowest + $urandom_range(last > lowest ? last - lowest : 0);
+        2: target = last + 1 + $urandom_range(3);
+        default: target = lowest + $urandom_range(20);
+      endcase
+      if (target < lowest) begin
+        target = lowest;
+      end
+
+      // Send a second slip only past the last window while one waits
+      if (u_sva.slip_waiting[packet] && target <= last) begin
+        target = last + 1 > lowest ? last + 1 : lowest;
+      end
+      slip_valid <= 1'b1;
+      slip_req <= {packet, 1'($urandom())};
+      slip_win <= (SYM_CNT_W + 1)'(target - SLIP_DISTANCE);
+    end
   end
 
   // Wait for a packet bit to have no window left to issue
@@ -101,6 +145,8 @@ module ck_framer_sva_tb;
     dec_ok = 1'b0;
     dec_pkt = 1'b0;
     dec_start_sidx = '0;
+    slip_req = '0;
+    slip_win = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     packet = 1'b0;
@@ -109,7 +155,7 @@ module ck_framer_sva_tb;
     for (int decision = 0; decision < NUM_DECISIONS; decision++) begin
       wait_free(packet);
       ctx_slots[packet].cp_long <= 1'($urandom());
-      ctx_slots[packet].num_data <= SYM_CNT_W'($urandom_range(3, 1));
+      ctx_slots[packet].num_data <= SYM_CNT_W'($urandom_range(14, 1));
       repeat ($urandom_range(600, 1)) @(posedge clk);
       dec_valid <= 1'b1;
       dec_ok <= $urandom_range(7) != 0;
@@ -132,8 +178,9 @@ module ck_framer_sva_tb;
         rst_n <= 1'b1;
       end
       if (decision % 10 == 9) begin
-        $display("framer_sva: %0d decisions, %0d windows, %0d slips for finished packets",
-                 decision + 1, u_sva.windows_seen, u_sva.stray_slips);
+        $display("framer_sva: %0d decisions, %0d windows, %0d slipped, %0d slips accepted, %0d discarded",
+                 decision + 1, u_sva.windows_seen, u_sva.slipped_windows, u_sva.accepted_slips,
+                 u_sva.discarded_slips);
       end
       packet = !packet;
     end
@@ -143,9 +190,13 @@ module ck_framer_sva_tb;
     wait_free(1'b1);
     repeat (400) @(posedge clk);
 
-    if (u_sva.windows_seen < 50 || u_sva.stray_slips < 20) begin
-      $error("framer_sva: properties not exercised (%0d windows, %0d stray slips)",
-             u_sva.windows_seen, u_sva.stray_slips);
+    if (u_sva.windows_seen < 200 || u_sva.slipped_windows < 20 || u_sva.discarded_slips < 100
+        || u_sva.late_slips < 5 || u_sva.accepted_slips - u_sva.late_slips < 5
+        || u_sva.slips_at_count < 1) begin
+      $error("framer_sva: properties not exercised (%0d windows, %0d slipped, %0d late and %0d early slips, %0d at the count, %0d discarded)",
+             u_sva.windows_seen, u_sva.slipped_windows, u_sva.late_slips,
+             u_sva.accepted_slips - u_sva.late_slips, u_sva.slips_at_count,
+             u_sva.discarded_slips);
     end
     $display("framer_sva: done, %0d windows checked", u_sva.windows_seen);
     $finish;

@@ -1,8 +1,8 @@
-# package: FFT_N=16 SIDX_W=6 SYM_CNT_W=2
+# package: FFT_N=16 SIDX_W=6 SYM_CNT_W=3
 # package-text: 11'd640 : 11'd576 => 11'd20 : 11'd18
 
 [tasks]
-finished_slip_ignored
+discarded_slip_ignored
 
 [options]
 mode prove
@@ -14,7 +14,7 @@ abc pdr
 read_slang --ignore-assertions ck_pkg_formal.sv ck_framer.sv --top ck_framer
 read_slang ck_pkg_formal.sv ck_framer_formal.sv --top ck_framer_formal -G MITER=1
 prep -top ck_framer_formal
-chformal -assert -remove c:* c:g_miter.finished_slip_ignored %d
+chformal -assert -remove c:* c:g_miter.discarded_slip_ignored %d
 
 [files]
 rtl/ck_framer.sv
