@@ -198,7 +198,10 @@ module ck_framer_sva_tb;
              u_sva.accepted_slips - u_sva.late_slips, u_sva.slips_at_count,
              u_sva.discarded_slips);
     end
-    $display("framer_sva: done, %0d windows checked", u_sva.windows_seen);
+    $display("framer_sva: done, %0d windows checked, %0d slipped, %0d late and %0d early slips, %0d at the count, %0d discarded",
+             u_sva.windows_seen, u_sva.slipped_windows, u_sva.late_slips,
+             u_sva.accepted_slips - u_sva.late_slips, u_sva.slips_at_count,
+             u_sva.discarded_slips);
     $finish;
   end
 

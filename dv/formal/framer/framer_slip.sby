@@ -14,7 +14,7 @@ abc pdr
 read_slang --ignore-assertions ck_pkg_formal.sv ck_framer.sv --top ck_framer
 read_slang ck_pkg_formal.sv ck_framer_formal.sv --top ck_framer_formal -G MITER=1
 prep -top ck_framer_formal
-chformal -assert -remove c:* c:g_miter.discarded_slip_ignored %d
+discarded_slip_ignored: chformal -assert -remove c:* c:g_miter.discarded_slip_ignored %d
 
 [files]
 rtl/ck_framer.sv
