@@ -1,4 +1,4 @@
-# package: FFT_N=16 SIDX_W=6 SYM_CNT_W=3
+# package: FFT_N=16 SIDX_W=6 SYM_CNT_W=2
 # package-text: 11'd640 : 11'd576 => 11'd20 : 11'd18
 
 [tasks]

@@ -4,6 +4,7 @@
 [tasks]
 accepted_slip_acknowledged
 slip_moves_window
+discarded_slip_ignored
 
 [options]
 mode prove
@@ -13,10 +14,12 @@ abc pdr
 
 [script]
 read_slang --ignore-assertions ck_pkg_formal.sv ck_framer.sv --top ck_framer
-read_slang ck_pkg_formal.sv ck_framer_formal.sv --top ck_framer_formal
+~discarded_slip_ignored: read_slang ck_pkg_formal.sv ck_framer_formal.sv --top ck_framer_formal
+discarded_slip_ignored: read_slang ck_pkg_formal.sv ck_framer_formal.sv --top ck_framer_formal -G MITER=1
 prep -top ck_framer_formal
 accepted_slip_acknowledged: chformal -assert -remove c:* c:accepted_slip_acknowledged %d
 slip_moves_window: chformal -assert -remove c:* c:slip_moves_window %d
+discarded_slip_ignored: chformal -assert -remove c:* c:g_miter.discarded_slip_ignored %d
 
 [files]
 rtl/ck_framer.sv
