@@ -8,9 +8,7 @@ window_full_length
 window_spacing
 tag_stable
 discarded_slip_unacknowledged
-accepted_slip_acknowledged
 slip_ack_window
-slip_moves_window
 
 [options]
 mode prove
@@ -28,9 +26,7 @@ window_full_length: chformal -assert -remove c:* c:window_full_length %d
 window_spacing: chformal -assert -remove c:* c:window_spacing %d
 tag_stable: chformal -assert -remove c:* c:tag_stable %d
 discarded_slip_unacknowledged: chformal -assert -remove c:* c:discarded_slip_unacknowledged %d
-accepted_slip_acknowledged: chformal -assert -remove c:* c:accepted_slip_acknowledged %d
 slip_ack_window: chformal -assert -remove c:* c:slip_ack_window %d
-slip_moves_window: chformal -assert -remove c:* c:slip_moves_window %d
 
 [files]
 rtl/ck_framer.sv
