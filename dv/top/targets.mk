@@ -9,7 +9,7 @@ TOP_RANDOM_TESTS := $(foreach seed,$(TOP_RANDOM_SEEDS),$(foreach group,$(TOP_RAN
 TESTS += $(TOP_TIMING_TESTS) test-top-frequency-small test-top-sampling-small $(TOP_RANDOM_TESTS)
 
 # Target figures through the whole receiver
-TOP_TARGETS := $(TOP_SMALL) --test-module test_top_targets
+TOP_TARGETS := $(TOP_small) --test-module test_top_targets
 TOP_TARGETS_DIR = --plusarg top_dir=$(abspath $(BUILD))/sim/$(1)
 TOP_TARGETS_REPORT := $(PYTHON) dv/top/top_targets_report.py
 
@@ -60,7 +60,7 @@ measure-top-sampling:
 define TOP_RANDOM_RULE
 .PHONY: test-top-random$(1)-$(2)-small
 test-top-random$(1)-$(2)-small:
-	$$(SIM_RUN) --name top_random$(1)_$(2)_small $$(TOP_SMALL) --test-module test_top_targets,test_top_regs,test_top_packets \
+	$$(SIM_RUN) --name top_random$(1)_$(2)_small $$(TOP_small) --test-module test_top_targets,test_top_regs,test_top_packets \
 	  --random-state $(1) --random-state-module ck_ofdm_rx \
 	  --env 'COCOTB_TEST_FILTER=random_state_in_effect|$$(TOP_RANDOM_FILTER_$(2))' \
 	  $$(call TOP_TARGETS_DIR,top_random$(1)_$(2)_small)
