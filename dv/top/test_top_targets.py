@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles
 
 import top_packets as tp
 import top_targets as tt
-from test_top_packets import BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, configure, model_tables, packets_issued
+from top_checks import BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, configure, model_tables, packets_issued
 from top_env import BUILD_DIR, REGS, Runner, check_assertions, reset, start
 
 LATE_READ_LIMIT = tt.READ_MARGIN // 2
