@@ -4,7 +4,10 @@ Design review
 The architecture was reviewed before any RTL was written, by reviewers who
 had only the requirements and the plan. They worked concrete cases through it
 and reported the faults they could show. A second review of the plan added
-the cases in the second table. Each row gives the failing case, its severity,
+the cases in the second table. The rules that were later changed so that
+input gaps change no result, the 17-tap smoother and the new detector reset
+values were reviewed the same way, from the specification alone, and the
+third table keeps what that review found. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none) and the test or run that
 covers it. A covering entry that reads "planned" names a test that does not
 exist yet; the README's known-issues list carries it.
@@ -57,9 +60,15 @@ First review
      - The framer paces the buffer's read side, issues a window only when all
        its samples are present and at least P/2 cycles after the previous one.
      - ``test-framer`` ``test_valid_low_after_packet`` and
-       ``test-top-packets-small`` ``single_packet_then_valid_low``; the
-       same packet with input gaps does not give identical output (known
-       issue in the README)
+       ``test-top-packets-small`` ``single_packet_then_valid_low`` and
+       ``input_gaps_and_random_ready`` on both builds; the gap tests of
+       ``test_top_gaps`` (gaps of 1 to 300 cycles in the short section, LS1,
+       LS2, across the decision, a pilot correction, a slip and between
+       packets) on both builds, bit for bit with the model; ``test-derotate``
+       ``input_gaps_change_no_value``, ``test-timing``
+       ``fall_at_deadline_with_gaps`` and ``test-framer`` ``test_input_gaps``.
+       The detector's re-arm is still counted in cycles (third review,
+       case 1)
    * - 5
      - Clearing the running sum for LS2 after theta1 loses lambda values and
        pins theta2 to the window edge.
@@ -76,17 +85,22 @@ First review
        from symbols that carry its previous correction.
      - ``test-pilot-track`` ``nco_loop`` (corrections only from symbols
        that carry the previous one, closed loop through a plant that
-       applies them four symbols late)
+       applies them four symbols late, not yet the six-window landing),
+       ``test-derotate`` ``corrections_at_odd_and_even_boundaries``,
+       ``slips_move_the_grid`` and ``slip_and_correction_on_one_window``,
+       and the top-level ``slip_late_then_nco_correction`` and
+       ``slip_early_then_nco_correction`` on both builds
    * - 7
      - A stall of 250 cycles at CP 64 drops a packet because whole-symbol
        admission leaves only 125 beats free.
      - medium
      - Beat-by-beat admission with rollback of the invisible partial symbol.
        The exact stall bound is in the interface specification.
-     - ``test-out-buffer`` ``test_stall_bound`` and
-       ``test-top-stall-small`` ``stall_at_stated_bound`` (374 and 438
-       cycles from any start, 376 and 440 from the cycle a symbol becomes
-       visible, one cycle more drops)
+     - ``test-out-buffer`` ``test_stall_bound`` and the top-level
+       ``stall_at_stated_bound_*`` and ``stall_past_stated_bound_*`` tests
+       at both CP values on both builds (374 and 438 cycles from any start,
+       376 and 440 from the cycle a symbol becomes visible, one cycle more
+       drops)
    * - 8
      - A dropped or disabled packet leaves the stream open, and the next
        packet's first beat follows without an end mark.
@@ -101,20 +115,20 @@ First review
      - With a 7-tap smoother and raw pilot fits the EVM budget does not close
        (0.134 N0 against 0.122 N0).
      - high
-     - Filtered pilot tracking, a smoother of up to nine taps, the EVM target
-       measured on AWGN and the short indoor profile, the dense profile
-       reported.
-     - ``make measure-evm`` in the model: AWGN 0.43 dB (met), short
-       profile 0.64 dB (missed, a known issue), dense profile reported;
-       not yet measured on the RTL
+     - Filtered pilot tracking, a symmetric smoother of up to 17 taps with
+       low-pass reset windows, the EVM target measured on AWGN and the short
+       indoor profile, the dense profile reported.
+     - ``make measure-evm`` in the model over 200 packets: AWGN 0.41 dB,
+       short profile 0.38 dB, dense profile 4.47 dB (reported); the RTL
+       equals the model bit for bit on the top-level packets
    * - 10
      - A 40 ppm sampling offset alone costs 0.3 to 0.38 dB at 30 dB by
        inter-carrier interference.
      - medium
      - No fix is possible in the receiver. The sampling-offset target is
        measured at 20 dB and the 30 dB figure is reported.
-     - ``make measure-sampling`` in the model: 0.05 dB at 20 dB, 0.66 dB
-       at 30 dB; not yet measured on the RTL
+     - ``make measure-sampling`` in the model: 0.07 dB at 20 dB, 0.68 dB
+       at 30 dB; ``make measure-top-sampling`` through the RTL
    * - 11
      - One 16x16 multiply per stage leaves no timing margin at 575 MHz.
      - medium
@@ -190,3 +204,78 @@ Second review
        set is refused with the sticky configuration error and the previous
        set is kept.
      - ``test-regs`` ``commit_check``
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - After a sync failure the detector resumes at the pair that arrives in
+       the cycle of ``rearm``, pair m + 46 without gaps but m + 36 with ten
+       idle cycles in between. A packet whose plateau is already held then
+       triggers 20 samples apart in the two cases, so its output differs.
+       The end of a packet has the same fault.
+     - medium
+     - Carry a resume pair index with ``rearm`` and let the detector skip
+       pairs before it.
+     - planned: a failed acquisition followed by a packet, and a
+       one-symbol packet followed by a packet, with and without gaps
+   * - 2
+     - A trigger late in the short section (between about S0 + 427 and
+       S0 + 529 at CP 64) places the derotator's origin after the start of
+       the LS1 window, so the first LS1 samples keep the previous
+       increment while the decision still passes.
+     - medium
+     - Fine timing reports a late opening when the LS1 window starts before
+       the origin.
+     - planned: a forced late trigger at both CP values, expecting a sync
+       failure
+   * - 3
+     - With the confirm fraction at 20/256 about 1.6% of tone frequencies
+       pass the confirm. Such a tone holds the detector in the fall state
+       until the fall timeout (2,048 samples), and a packet that arrives then
+       is lost with a sync failure.
+     - medium
+     - None yet. A shorter fall timeout or a confirm that requires the
+       ratio to peak would bound the loss.
+     - planned: a tone at a passing frequency followed by a packet
+   * - 4
+     - The confirm fraction of 20/256 was chosen from 30 dB data, while at
+       10 dB noise lowers the ratio of the weakest dense packets toward the
+       threshold.
+     - low
+     - None needed so far.
+     - ``make measure-timing``: dense profile at 10 dB, 5,000 packets, 100%
+       inside the ISI-free prefix with no confirm miss
+   * - 5
+     - Beside DC and at the band edges the smoothing windows shorten to one
+       tap, so bins 1 and 200 on each side keep the full N0/2 of estimation
+       noise, and the mean noise gain over a half band (0.145) spends the
+       whole estimation share of the EVM budget.
+     - low
+     - None yet. A window that spans DC would halve the loss beside DC.
+     - ``make measure-evm``: AWGN 0.41 dB over 200 packets
+   * - 6
+     - The alignment buffer's capacity paragraph cites a worst case (CP 128,
+       Nc 64, back-off 128) that the commit check refuses. The worst accepted
+       case (Nc 1, back-off 128, tolerance 0, the strongest path at the end
+       of the search) leaves much less room for early slips.
+     - low
+     - None yet. The capacity assertion of the alignment buffer checks
+       every simulation.
+     - planned: that case with a run of early slips
+   * - 7
+     - The unit test ``nco_loop`` still closes the tracker's loop through a
+       plant that applies corrections four symbols late, not six windows
+       after their window.
+     - low
+     - None yet.
+     - the top-level slip and correction tests close the real loop
