@@ -36,6 +36,9 @@ $(eval $(call top_run,stall-past-cp128-visible,large,test_top_packets,stall_past
 $(eval $(call top_run,stall-bound-cp128-tvalid,large,test_top_packets,stall_at_stated_bound_cp128_first_tvalid))
 $(eval $(call top_run,stall-past-cp128-tvalid,large,test_top_packets,stall_past_stated_bound_cp128_first_tvalid))
 
+# One 30 dB 64-QAM packet of each EVM profile at the register reset settings
+$(eval $(call top_run,evm,small,test_top_evm,.))
+
 # Dead, stuck and overdriven antennas, the mask and valid disagreement
 $(eval $(call top_run,dead,large,test_top_antennas,dead_antenna))
 $(eval $(call top_run,stuck,large,test_top_antennas,stuck_antenna))

@@ -1,0 +1,103 @@
+"""EVM packets through the whole receiver."""
+
+import cocotb
+import numpy as np
+
+import top_packets as tp
+from top_checks import configure, model_tables, run_and_check
+from top_env import NUM_ANT, Runner, check_assertions, start
+
+try:
+    from ck_model import float_rx, measure
+except ImportError:
+    float_rx = measure = None
+
+SNR_DB = 30.0
+NUM_DATA = 10
+MODULATION = "64qam"
+LEAD = 700
+TAIL = 300
+
+
+def reset_settings():
+    """Register reset timing, detector and smoothing settings for one antenna, as the EVM measurement uses."""
+    tp.require_model()
+    assert measure is not None, "cannot compute expected values: ck_model.measure not importable"
+    args = measure.parser("top-level EVM packet", 1).parse_args([])
+    config = measure.config_from(args, num_data=NUM_DATA)
+    config.ant_mask = 1
+    return config
+
+
+def evm_gap(values, ideal, sent, out_scale):
+    """Fixed and float EVM of one packet in dB and their difference."""
+    fixed = np.asarray(values) / (out_scale * 128 * np.sqrt(2))
+    fixed_db = 10 * np.log10(np.sum(np.abs(fixed - sent) ** 2) / np.sum(np.abs(sent) ** 2))
+    float_db = 10 * np.log10(np.sum(np.abs(ideal - sent) ** 2) / np.sum(np.abs(sent) ** 2))
+    return fixed_db, float_db, fixed_db - float_db
+
+
+def beat_values(beats, num_data):
+    """Complex data subcarriers of each symbol from recorded beats, in the model's bin order."""
+    lanes = [lane for beat in beats for lane in beat.lanes]
+    values = np.array([i + 1j * q for i, q, _ in lanes])
+    return values.reshape(num_data, -1)
+
+
+async def evm_packet(dut, profile):
+    """One 30 dB packet of the profile, bit for bit against the model, with its EVM gap logged."""
+    assert NUM_ANT == 1, f"the EVM packets run on the one-antenna build, this one has {NUM_ANT}"
+    tables = model_tables()
+    config = reset_settings()
+    dut._log.info(f"{profile}: settings {measure.describe(config)}")
+
+    # Pass one packet through the profile's channel
+    seed = f"top/evm/{profile}"
+    sent = tp.air.transmit(tables, NUM_DATA, modulation=MODULATION, seed=seed, lead=LEAD, tail=TAIL)
+    capture = tp.channel.receive(sent, num_ant=1, profile=profile, snr_db=SNR_DB, seed=seed)
+    samples = tp.even(capture.samples)
+
+    # Predict the beats and the model's EVM gap
+    expected = tp.expected_single(samples, tables, config)
+    assert len(expected.packets) == 1, f"{profile}: the model received {len(expected.packets)} packets, expected 1"
+    packet = expected.packets[0]
+    assert packet.decision.ok and len(packet.symbols) == NUM_DATA, (
+        f"{profile}: the model gave {len(packet.symbols)} of {NUM_DATA} symbols, timing reason {packet.decision.reason}")
+    landed = [track.cycle for track in packet.tracks if track.correction is not None]
+    assert landed, f"{profile}: no NCO correction landed within the packet's {NUM_DATA} symbols"
+    ideal = float_rx.float_receive(capture, sent, tables)
+    model_values = np.array([symbol.values for symbol in packet.symbols])
+    fixed_db, float_db, gap = evm_gap(model_values, ideal, sent.data, config.eq.out_scale)
+    dut._log.info(f"{profile}: model EVM fixed {fixed_db:.2f} dB, float {float_db:.2f} dB, gap {gap:.2f} dB, "
+                  f"{len(landed)} NCO corrections")
+
+    # Stream it and compare beats, strobes and results
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    runner = Runner(dut, profile)
+    run_id = await run_and_check(dut, apb, runner, samples, expected, f"{profile} EVM packet")
+
+    # Log the EVM gap of the design's own beats
+    seen = beat_values(runner.beats(run_id), NUM_DATA)
+    fixed_db, float_db, gap = evm_gap(seen, ideal, sent.data, config.eq.out_scale)
+    dut._log.info(f"evm packet ({profile}): fixed {fixed_db:.2f} dB, float {float_db:.2f} dB, gap {gap:.2f} dB "
+                  f"(one packet, logged only)")
+    await check_assertions(dut)
+
+
+@cocotb.test()
+async def evm_awgn(dut):
+    """A 30 dB 64-QAM packet on AWGN matches the model bit for bit."""
+    await evm_packet(dut, "awgn")
+
+
+@cocotb.test()
+async def evm_short(dut):
+    """A 30 dB 64-QAM packet on the short indoor profile matches the model bit for bit."""
+    await evm_packet(dut, "short")
+
+
+@cocotb.test()
+async def evm_dense(dut):
+    """A 30 dB 64-QAM packet on the dense 48-sample profile matches the model bit for bit."""
+    await evm_packet(dut, "dense")
