@@ -13,7 +13,7 @@ except ImportError:
     float_rx = measure = None
 
 SNR_DB = 30.0
-NUM_DATA = 10
+NUM_DATA = 16
 MODULATION = "64qam"
 LEAD = 700
 TAIL = 300
