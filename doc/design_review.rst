@@ -119,8 +119,10 @@ First review
        low-pass reset windows, the EVM target measured on AWGN and the short
        indoor profile, the dense profile reported.
      - ``make measure-evm`` in the model over 200 packets: AWGN 0.41 dB,
-       short profile 0.38 dB, dense profile 4.47 dB (reported); the RTL
-       equals the model bit for bit on the top-level packets
+       short profile 0.38 dB, dense profile 4.47 dB (reported);
+       ``test-top-evm-small`` (``evm_awgn``, ``evm_short``, ``evm_dense``)
+       runs one packet of each profile through the RTL, bit for bit with
+       the model
    * - 10
      - A 40 ppm sampling offset alone costs 0.3 to 0.38 dB at 30 dB by
        inter-carrier interference.
