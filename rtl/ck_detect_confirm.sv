@@ -20,6 +20,7 @@ module ck_detect_confirm
 
   localparam int unsigned NUM_ANT = CFG.num_ant;
   localparam int unsigned TERM_W = SAMPLE_W + 3;
+  localparam int unsigned TERM_LOW_W = TERM_W / 2;
   localparam int unsigned PART_A_W = TERM_W + 2;
   localparam int unsigned PART_B_W = PART_A_W + 2;
   localparam int unsigned GROUPS_A = DET_HALF_TAPS / 2;
@@ -50,6 +51,10 @@ module ck_detect_confirm
   localparam int unsigned GROUPS = (NUM_ANT + 1) / 2;
   localparam int unsigned F_DELAY = SHIFT_STAGE - F_STAGE;
 
+  // Table copy with each code twice, for the low and the high term bits
+  typedef logic [1:0][1:0][COEF_CODE_W-1:0] split_tap_t;
+  typedef split_tap_t [SHORT_LEN-1:0] split_coef_t;
+
   // Correlator sums per antenna, sample, half and component
   logic signed [PART_A_W-1:0] part_a_q[NUM_ANT][2][2][2][GROUPS_A];
   logic signed [PART_B_W-1:0] part_b_q[NUM_ANT][2][2][2][GROUPS_B];
@@ -68,7 +73,7 @@ module ck_detect_confirm
 
   // Threshold
   ck_short_coef_t coef_q;
-  (* keep *) ck_short_coef_t part_coef_q[NUM_ANT][2][2];
+  (* keep *) split_coef_t part_coef_q[NUM_ANT][2][2];
   logic [NEGATIVES_W-1:0] negatives_q[2][2][GROUPS_B];
   logic [COUNT_GROUP:0] count_part_q[COUNT_GROUPS];
   logic [COUNT_W-1:0] count_q;
@@ -84,12 +89,22 @@ module ck_detect_confirm
 
   // Select x or 3x for a coefficient code and invert it when the product is negative
   // The inversion leaves out the +1 of the negation; the second-level sums add it back as a count.
+  // The low bits take their select from the low copy of the code and the high bits from the high
+  // copy, so that no table register drives a whole term.
   function automatic logic signed [TERM_W-1:0] term(
-      input logic [COEF_CODE_W-1:0] code, input logic signed [SAMPLE_W-1:0] x,
+      input logic [1:0][COEF_CODE_W-1:0] code, input logic signed [SAMPLE_W-1:0] x,
       input logic signed [DET_TRIPLE_W-1:0] x3, input logic flip);
-    logic signed [TERM_W-1:0] magnitude;
-    magnitude = code[0] ? TERM_W'(x3) : TERM_W'(x);
-    return (code[1] ^ flip) ? ~magnitude : magnitude;
+    logic [TERM_W-1:0] single;
+    logic [TERM_W-1:0] triple;
+    logic [TERM_W-1:0] result;
+    single = TERM_W'(x);
+    triple = TERM_W'(x3);
+    for (int unsigned i = 0; i < TERM_W; i++) begin
+      logic [COEF_CODE_W-1:0] select;
+      select = i < TERM_LOW_W ? code[0] : code[1];
+      result[i] = (select[0] ? triple[i] : single[i]) ^ select[1] ^ flip;
+    end
+    return $signed(result);
   endfunction
 
   // Sum the four inverted products of two taps
@@ -97,9 +112,9 @@ module ck_detect_confirm
   // The four rows are compressed three into two before one prefix add,
   // because the plain sum behind the wide coefficient fanout misses the clock.
   function automatic logic signed [PART_A_W-1:0] group(
-      input logic [1:0][COEF_CODE_W-1:0] first_code, input logic [1:0][COEF_CODE_W-1:0] second_code,
-      input ck_sample_t first, input ck_sample_t second, input det_triple_t first_triple,
-      input det_triple_t second_triple, input logic imaginary);
+      input split_tap_t first_code, input split_tap_t second_code, input ck_sample_t first,
+      input ck_sample_t second, input det_triple_t first_triple, input det_triple_t second_triple,
+      input logic imaginary);
     logic [3:0][PART_A_W-1:0] rows;
     logic [PART_A_W-1:0] sum_first;
     logic [PART_A_W-1:0] carry_first;
@@ -176,13 +191,17 @@ module ck_detect_confirm
     for (genvar j = 0; j < 2; j++) begin : g_sample
       localparam int unsigned FIRST = 1 + j;
 
-      // Give each sample and part its own copy of the table
+      // Give each sample and part its own copy of the table, each code twice
       // One shared copy drives every term select of all antennas and samples,
       // and its fanout alone took a third of the cycle. The keep attribute
       // stops synthesis from merging the equal copies.
       always_ff @(posedge clk) begin
         for (int unsigned c = 0; c < 2; c++) begin
-          part_coef_q[a][j][c] <= short_coef;
+          for (int unsigned k = 0; k < SHORT_LEN; k++) begin
+            for (int unsigned m = 0; m < 2; m++) begin
+              part_coef_q[a][j][c][k][m] <= {2{short_coef[k][m]}};
+            end
+          end
         end
       end
 
