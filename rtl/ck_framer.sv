@@ -85,6 +85,7 @@ module ck_framer
   logic                                            reading_q;
   logic           [ READ_CNT_W-1:0]                read_count_q;
   logic           [     PIDX_W-1:0]                read_pidx_q;
+  (* keep *) logic [PIDX_W-1:0] read_addr_q;
   logic                                            read_odd_q;
   logic                                            rd_valid_q;
   logic                                            rd_first_q;
@@ -233,8 +234,22 @@ module ck_framer
     end
   end
 
+  // Copy the read index for the buffer address
+  // The buffer's read address pins load the index far more than its own adder can afford,
+  // so a second register with the same value drives them. The keep attribute stops
+  // synthesis from merging the two.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_addr_q <= '0;
+    end else if (issue) begin
+      read_addr_q <= head_base;
+    end else if (reading_q) begin
+      read_addr_q <= read_pidx_q + PIDX_W'(1'b1);
+    end
+  end
+
   assign buf_rd_en   = reading_q;
-  assign buf_rd_pidx = read_pidx_q;
+  assign buf_rd_pidx = read_addr_q;
 
   // Track read data in flight
   always_ff @(posedge clk or negedge rst_n) begin
@@ -374,6 +389,9 @@ module ck_framer
 
   assert property (@(posedge clk) disable iff (!rst_n) |pend_due |-> $past(issue || slip_take))
   else $error("ck_framer: waiting slip came due other than after an issue or its acceptance");
+
+  assert property (@(posedge clk) disable iff (!rst_n) read_addr_q == read_pidx_q)
+  else $error("ck_framer: read address copy differs from the read index");
 
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !reading_q)
   else $error("ck_framer: window issued while another is read");
