@@ -70,13 +70,16 @@ module ck_align_buffer
     );
   end
 
-  // Write progress
+  // Count write progress
+  // The count runs on its own instead of adding one to rot_pidx, whose register already drives
+  // every write address pin and has no time left for an adder. Pairs arrive in order from pair
+  // zero after reset, so both give the same index.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_next_pidx <= '0;
       written_q    <= 1'b0;
     end else if (rot_valid) begin
-      wr_next_pidx <= rot_pidx + PIDX_W'(1'b1);
+      wr_next_pidx <= wr_next_pidx + PIDX_W'(1'b1);
       written_q    <= 1'b1;
     end
   end
@@ -104,6 +107,9 @@ module ck_align_buffer
 
   assert property (@(posedge clk) disable iff (!rst_n) rot_valid && written_q |-> rot_pidx == wr_next_pidx)
   else $error("ck_align_buffer: pair %0d written out of order", rot_pidx);
+
+  assert property (@(posedge clk) disable iff (!rst_n) rot_valid && !written_q |-> rot_pidx == '0)
+  else $error("ck_align_buffer: first pair %0d after reset is not pair zero", rot_pidx);
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rot_valid) && !$isunknown(rd_en))
   else $error("ck_align_buffer: unknown control input");
