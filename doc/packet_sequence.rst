@@ -72,6 +72,32 @@ returns to search. The detector can therefore trigger on a packet that
 follows directly, while the framer is still issuing the last windows of the
 previous one.
 
+Resume pair
+-----------
+
+Every re-arm names the pair at which the detector resumes its search, so
+input gaps never move it. The sequencer sends it as ``rearm_pidx`` with
+``rearm``. All sums below are pair indices modulo 2^15, and "the later of"
+compares them as signed 15-bit differences.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Re-arm
+     - Resume pair
+   * - sync failure
+     - ``D``, the later of ``m_S + 46`` and ``m_C + 38``
+   * - last sample of the packet entered
+     - the later of ``floor((R - 1) / 2) + 2`` and ``D + num_data + 2``
+
+``m_S`` and ``m_C`` are the pairs that complete the decision, as the fine
+timing arithmetic defines them, and ``R`` is the re-arm index. Without input
+gaps each resume pair is the pair that the input presents in the cycle of
+``rearm``. The second term at the packet end applies when the decision comes
+after the input has passed some of the packet's bounds. A false trigger needs
+no resume pair, because the detector searches again from the next sample.
+
 Events
 ------
 

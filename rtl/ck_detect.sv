@@ -14,6 +14,7 @@ module ck_detect
     input  ck_sample_pair_t               smp_data   [CFG.num_ant],
     input  logic                          arm,
     input  logic                          rearm,
+    input  logic            [ PIDX_W-1:0] rearm_pidx,
     input  par_t                          par,
     input  ck_short_coef_t                short_coef,
     output logic                          agc_freeze,
@@ -77,6 +78,11 @@ module ck_detect
   logic ctrl_idle;
   logic arm_now;
   logic rearm_now;
+  logic [PIDX_W-1:0] resume_pidx_q;
+  logic [PIDX_W-1:0] resume_lead;
+  logic resume_reached;
+  logic rearm_wait_q;
+  logic rearm_take;
   logic trigger_q;
   logic trigger_second_q;
   logic abandon_q;
@@ -241,6 +247,29 @@ module ck_detect
   assign arm_now = arm_pipe_q[CTRL_STAGE-1];
   assign rearm_now = rearm_pipe_q[CTRL_STAGE-1];
 
+  // Hold the resume pair of the oldest rearm in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_pidx_q <= '0;
+    end else if (rearm && !(|rearm_pipe_q) && !rearm_wait_q) begin
+      resume_pidx_q <= rearm_pidx;
+    end
+  end
+
+  // Take a rearm only at a pair that has reached the resume pair
+  // The rearm arrives early when input gaps shortened the path, and waits for its pair.
+  assign resume_lead = pidx_pipe_q[CTRL_STAGE-2] - resume_pidx_q;
+  assign resume_reached = plat_valid && !resume_lead[PIDX_W-1];
+  assign rearm_take = (rearm_now || rearm_wait_q) && resume_reached;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rearm_wait_q <= 1'b0;
+    end else begin
+      rearm_wait_q <= arm_now && (rearm_now || rearm_wait_q) && !resume_reached;
+    end
+  end
+
   // Raise zero hold and length to one
   assign hold_setting = par_q.plateau_hold == '0 ? RUN_W'(1) : par_q.plateau_hold;
   assign length_setting = par_q.acc_len == '0 ? SINCE_W'(1) : SINCE_W'(par_q.acc_len);
@@ -258,7 +287,7 @@ module ck_detect
       .shift     (plat_shift),
       .pidx      (pidx_pipe_q[CTRL_STAGE-2]),
       .arm_now   (arm_now),
-      .rearm_now (rearm_now),
+      .rearm_now (rearm_take),
       .hold      (hold_setting),
       .length    (length_setting),
       .timeout   (par_q.fall_timeout),
@@ -426,6 +455,14 @@ module ck_detect
   endproperty
   assert property (p_no_events_idle)
   else $error("ck_detect: event while idle");
+
+  property p_no_pair_before_resume;
+    @(posedge clk) disable iff (!rst_n)
+      (rearm_now || rearm_wait_q) && plat_valid && resume_lead[PIDX_W-1]
+      |-> !rearm_take && trigger == '0 && add == '0 && fall == '0;
+  endproperty
+  assert property (p_no_pair_before_resume)
+  else $error("ck_detect: pair before the resume pair taken after rearm");
 
   property p_cordic_magnitude_positive;
     @(posedge clk) disable iff (!rst_n) angle_valid_q[ANGLE_STAGE] |-> !magnitude[DET_CORDIC_IN_W+1];

@@ -59,6 +59,7 @@ module ck_ofdm_rx
   logic cur_pkt;
   logic arm;
   logic rearm;
+  logic [PIDX_W-1:0] rearm_pidx;
   logic seq_abort;
   logic seq_release;
   logic [MAX_ANT-1:0] active_mask;
@@ -250,12 +251,15 @@ module ck_ofdm_rx
     .dec_valid      (dec_valid),
     .dec_ok         (dec_ok),
     .dec_start_sidx (dec_start_sidx),
+    .dec_theta1     (dec_theta1),
+    .dec_p1         (dec_p1),
     .slip_ack       (slip_ack),
     .slip_ack_req   (slip_ack_req),
     .ctx_slots      (ctx_slots),
     .cur_pkt        (cur_pkt),
     .arm            (arm),
     .rearm          (rearm),
+    .rearm_pidx     (rearm_pidx),
     .seq_abort      (seq_abort),
     .agc_release    (seq_release),
     .ant_mask       (active_mask),
@@ -276,6 +280,7 @@ module ck_ofdm_rx
     .smp_data   (smp_data),
     .arm        (arm),
     .rearm      (rearm),
+    .rearm_pidx (rearm_pidx),
     .par        (det_par),
     .short_coef (short_coef),
     .agc_freeze (det_freeze),

@@ -21,6 +21,8 @@ module ck_rx_ctrl
     input logic              dec_valid,
     input logic              dec_ok,
     input logic [SIDX_W-1:0] dec_start_sidx,
+    input logic [SIDX_W-1:0] dec_theta1,
+    input logic [SIDX_W-1:0] dec_p1,
 
     input logic      slip_ack,
     input slip_req_t slip_ack_req,
@@ -30,6 +32,7 @@ module ck_rx_ctrl
 
     output logic arm,
     output logic rearm,
+    output logic [PIDX_W-1:0] rearm_pidx,
     output logic seq_abort,
     output logic agc_release,
 
@@ -44,6 +47,12 @@ module ck_rx_ctrl
 
   localparam int unsigned LEFT_W = SYM_CNT_W + 1;
   localparam logic [SIDX_W-1:0] ONE_SAMPLE = SIDX_W'(1'b1);
+
+  // Pairs from the decision's last pair to the detector's pair in the cycle after it
+  localparam int unsigned S_RESUME = 46;
+  localparam int unsigned C_RESUME = 38;
+  localparam int unsigned END_RESUME = 2;
+  localparam int unsigned LS1_PAIRS = FFT_N / 2;
 
   typedef enum logic [2:0] {
     SEQ_IDLE   = 3'd0,
@@ -72,6 +81,17 @@ module ck_rx_ctrl
   logic                    disable_release;
   logic       [SIDX_W-1:0] cur_period;
   logic       [SIDX_W-1:0] slip_delta;
+  logic       [PIDX_W-1:0] s_last;
+  logic       [PIDX_W-1:0] c_last;
+  logic       [PIDX_W-1:0] s_resume;
+  logic       [PIDX_W-1:0] c_resume;
+  logic       [PIDX_W-1:0] s_ahead;
+  logic       [PIDX_W-1:0] dec_resume;
+  logic       [PIDX_W-1:0] dec_resume_q;
+  logic       [PIDX_W-1:0] late_resume;
+  logic       [PIDX_W-1:0] end_resume;
+  logic       [PIDX_W-1:0] late_ahead;
+  logic       [PIDX_W-1:0] run_resume;
 
   // Classify this cycle's events
   assign bound_lead = in_next_q - bound_q;
@@ -176,6 +196,37 @@ module ck_rx_ctrl
       left_q  <= left_q - LEFT_W'(1'b1);
     end else if (slip_seen) begin
       bound_q <= bound_q + slip_delta;
+    end
+  end
+
+  // Find the resume pair after the decision
+  assign s_last = PIDX_W'((dec_theta1 + cur_period + SIDX_W'(ctx_slots[cur_pkt].timing.tol)) >> 1);
+  assign c_last = PIDX_W'((dec_p1 + cur_period) >> 1);
+  assign s_resume = s_last + PIDX_W'(ctx_slots[cur_pkt].timing.nc[6:1]) + PIDX_W'(LS1_PAIRS + S_RESUME);
+  assign c_resume = c_last + PIDX_W'(LS1_PAIRS + C_RESUME);
+  assign s_ahead = s_resume - c_resume;
+  assign dec_resume = s_ahead[PIDX_W-1] ? c_resume : s_resume;
+
+  // Resume after the packet end or after the late decision's bound steps
+  // A decision that comes after the input passed some bounds steps them one a cycle.
+  assign late_resume = dec_resume_q + PIDX_W'(ctx_slots[cur_pkt].num_data) + PIDX_W'(END_RESUME);
+  assign end_resume = PIDX_W'((bound_q - ONE_SAMPLE) >> 1) + PIDX_W'(END_RESUME);
+  assign late_ahead = late_resume - end_resume;
+  assign run_resume = late_ahead[PIDX_W-1] ? end_resume : late_resume;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_resume_q <= '0;
+      rearm_pidx   <= '0;
+    end else begin
+      if (dec_valid) begin
+        dec_resume_q <= dec_resume;
+      end
+      if (dec_fail) begin
+        rearm_pidx <= dec_resume;
+      end else if (run_end) begin
+        rearm_pidx <= run_resume;
+      end
     end
   end
 

@@ -34,6 +34,9 @@ Ports
    * - ``rearm``
      - in
      - Strobe. Returns the detector from done to search.
+   * - ``rearm_pidx``
+     - in
+     - Resume pair of the re-arm, valid with ``rearm``.
    * - ``par``
      - in
      - ``ck_det_par_t``, read live.
@@ -198,7 +201,13 @@ Fall
    ``n - t >= fall_timeout`` is a false trigger.
 
 Done
-   Samples are ignored until ``rearm``.
+   Samples are ignored until ``rearm``. A re-arm takes effect at the first
+   pair ``m`` on or after the one presented with ``rearm`` for which
+   ``m - rearm_pidx``, taken as a signed 15-bit number, is not negative.
+   Without input gaps that is the pair presented with ``rearm``, because the
+   sequencer sets ``rearm_pidx`` to that pair's index. With gaps the strobe
+   can come before the resume pair, and the detector then waits for it, so
+   the search resumes at the same pair whatever the gaps.
 
 A false trigger strobes ``false_trig`` and ``agc_release`` and enters search
 with a cleared run count, so the next sample is already searched. A pair can

@@ -84,6 +84,7 @@ module ck_detect_tb;
       .smp_data   (smp_data),
       .arm        (arm),
       .rearm      (rearm),
+      .rearm_pidx (smp_pidx),
       .par        (par),
       .short_coef (short_coef),
       .agc_freeze (agc_freeze),
