@@ -18,6 +18,7 @@ $(eval $(call top_run,regs,large,test_top_regs,.))
 # Packets on normal traffic, then drop, disable and reset, then the stall bound
 $(eval $(call top_run,packets,small,test_top_packets,^(?!.*(stall|enable_cleared|reset_mid))))
 $(eval $(call top_run,errors,small,test_top_packets,long_stall|enable_cleared|reset_mid))
+$(eval $(call top_run,rearm,small,test_top_rearm,.))
 $(eval $(call top_run,stall,small,test_top_packets,stated_bound_cp64))
 $(eval $(call top_run,stall-cp128,small,test_top_packets,stated_bound_cp128))
 

@@ -1,0 +1,117 @@
+"""Detector re-arm through the whole receiver, with and without input gaps before it."""
+
+import cocotb
+import numpy as np
+
+import top_packets as tp
+from top_checks import BUILD_MASK, configure, model_tables, run_and_check
+from top_env import NUM_ANT, Runner, check_assertions, start
+
+LEAD = 300
+TAIL = 300
+SHORT_PAIRS = 512
+
+# Pairs from the pair that completes a decision to the detector's resume pair
+S_RESUME = 46
+C_RESUME = 38
+
+# Gap offsets before the resume pair and gap lengths in cycles
+REARM_GAPS = ((44, 1), (30, 60), (12, 10), (3, 2))
+
+
+def failed_then_packet(tables, config, seed):
+    """Packet A with LS2 in the sign of LS1, cut after LS2, and packet B right behind it."""
+    a = tp.even(tp.packet_capture(tables, NUM_ANT, config, seed, packet=1, lead=LEAD))
+    ls2 = LEAD + 2 * SHORT_PAIRS + config.period
+    cut = ls2 + config.period
+    a = np.array(a[:, :cut], dtype=complex)
+    a[:, ls2:cut] = -a[:, ls2:cut]
+    b = tp.packet_capture(tables, NUM_ANT, config, seed, packet=2, lead=0, tail=TAIL)
+    return tp.even(np.concatenate([a, b], axis=1))
+
+
+def short_then_packet(tables, config, seed):
+    """A one-symbol packet followed directly by another."""
+    a = tp.even(tp.packet_capture(tables, NUM_ANT, config, seed, packet=1, lead=LEAD))
+    b = tp.packet_capture(tables, NUM_ANT, config, seed, packet=2, lead=0, tail=TAIL)
+    return tp.even(np.concatenate([a, b], axis=1))
+
+
+def failure_resume(packet, config):
+    """Resume pair after a sync failure, from the pairs that complete the decision."""
+    settings = config.timing
+    m_s = ((packet.decision.theta1 + config.period + settings.tol) >> 1) + max(1, settings.nc) // 2 + 256
+    m_c = ((packet.decision.p1 + config.period) >> 1) + 256
+    return max(m_s + S_RESUME, m_c + C_RESUME)
+
+
+def gaps_before(resume):
+    return [(resume - offset, length) for offset, length in REARM_GAPS]
+
+
+async def rearm_run(dut, tables, config, samples, expected, resume, what, seed, gaps):
+    """Stream the capture, with gaps or without, and compare with the model's output for the samples."""
+    label = f"{what}, {len(gaps)} gaps" if gaps else f"{what}, no gaps"
+    dut._log.info(f"{label}: resume pair {resume}, gaps {gaps}")
+    stimulus = tp.gapped(samples, BUILD_MASK, gaps, seed) if gaps else None
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    await run_and_check(dut, apb, Runner(dut, label), samples, expected, label, stimulus=stimulus, seed=seed)
+    await check_assertions(dut)
+
+
+async def sync_failure_case(dut, gapped):
+    """A sync failure while the next packet's plateau is held."""
+    tables = model_tables()
+    config = tp.settings(NUM_ANT, num_data=3)
+    samples = failed_then_packet(tables, config, "top/rearm-fail")
+    expected = tp.expected_single(samples, tables, config)
+    assert expected.sync_failures == 1, f"sync failure: the model's events are {expected.events}"
+    failed = next(p for p in expected.packets if not p.decision.ok)
+    received = [p for p in expected.packets if p.decision.ok]
+    assert len(received) == 1 and expected.beats, "sync failure: the model received no packet after the failure"
+    resume = failure_resume(failed, config)
+    hold = max(1, config.detect.plateau_hold)
+    trigger = received[0].trigger
+    dut._log.info(f"sync failure: resume pair {resume}, next trigger at sample {trigger}")
+    assert trigger == 2 * resume + hold - 1, "sync failure: the next plateau is not held at the resume pair"
+    gaps = gaps_before(resume) if gapped else []
+    await rearm_run(dut, tables, config, samples, expected, resume, "sync failure", 701, gaps)
+
+
+async def short_packet_case(dut, gapped):
+    """A one-symbol packet followed directly by another."""
+    tables = model_tables()
+    config = tp.settings(NUM_ANT, num_data=1)
+    samples = short_then_packet(tables, config, "top/rearm-short")
+    expected = tp.expected_single(samples, tables, config)
+    received = [p for p in expected.packets if p.decision.ok]
+    assert len(received) == 2 and expected.beats, f"short packet: the model received {len(received)} packets"
+    resume = received[0].rearm - 2
+    dut._log.info(f"short packet: resume pair {resume}, next trigger at sample {received[1].trigger}")
+    gaps = gaps_before(resume) if gapped else []
+    await rearm_run(dut, tables, config, samples, expected, resume, "short packet", 702, gaps)
+
+
+@cocotb.test()
+async def rearm_after_sync_failure(dut):
+    """A sync failure while the next packet's plateau is held, valid always high: the model's beats."""
+    await sync_failure_case(dut, False)
+
+
+@cocotb.test()
+async def rearm_after_sync_failure_gaps(dut):
+    """The same sync failure with gaps of 1 to 60 cycles before the re-arm: the model's beats."""
+    await sync_failure_case(dut, True)
+
+
+@cocotb.test()
+async def rearm_after_short_packet(dut):
+    """A one-symbol packet followed directly by another, valid always high: the model's beats."""
+    await short_packet_case(dut, False)
+
+
+@cocotb.test()
+async def rearm_after_short_packet_gaps(dut):
+    """The same two packets with gaps of 1 to 60 cycles before the re-arm: the model's beats."""
+    await short_packet_case(dut, True)
