@@ -67,8 +67,7 @@ First review
        packets) on both builds, bit for bit with the model; ``test-derotate``
        ``input_gaps_change_no_value``, ``test-timing``
        ``fall_at_deadline_with_gaps`` and ``test-framer`` ``test_input_gaps``.
-       The detector's re-arm is still counted in cycles (third review,
-       case 1)
+       and ``test-top-rearm-small`` for the re-arm (third review, case 1)
    * - 5
      - Clearing the running sum for LS2 after theta1 loses lambda values and
        pins theta2 to the window edge.
@@ -226,10 +225,12 @@ Third review
        triggers 20 samples apart in the two cases, so its output differs.
        The end of a packet has the same fault.
      - medium
-     - Carry a resume pair index with ``rearm`` and let the detector skip
+     - ``rearm`` carries a resume pair index, and the detector skips
        pairs before it.
-     - planned: a failed acquisition followed by a packet, and a
-       one-symbol packet followed by a packet, with and without gaps
+     - ``test-top-rearm-small``: ``rearm_after_sync_failure_gaps`` (fails
+       on the design before the fix) and ``rearm_after_short_packet_gaps``,
+       bit for bit with the model; the second packet of the short-packet
+       case starts too late to test the packet-end rule
    * - 2
      - A trigger late in the short section (between about S0 + 427 and
        S0 + 529 at CP 64) places the derotator's origin after the start of

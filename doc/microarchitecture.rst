@@ -59,7 +59,8 @@ Detector (``ck_detect``)
    and ``acq_angle`` (16-bit turns) when the coarse estimate is ready, and
    ``fall_valid`` with ``fall_sidx`` at the plateau fall. After the fall the
    detector stays idle until ``ck_rx_ctrl`` pulses ``rearm``, which it does
-   when the packet's last sample has entered or fine timing fails.
+   when the packet's last sample has entered or fine timing fails, and then
+   resumes its search at the pair ``rearm_pidx`` that comes with it.
 
 Derotator (``ck_derotate``)
    Consumes the ``smp_*`` stream and emits ``rot_valid``, ``rot_pidx``,

@@ -229,6 +229,10 @@ Re-arm index
    cycle before the final bound is passed. Every accepted slip is
    acknowledged before the input reaches the window it moves, which lies
    before ``R``, so ``R`` counts every accepted slip of the packet.
+   ``rearm`` carries ``rearm_pidx``, the pair at which the detector resumes
+   its search, so that input gaps before the re-arm change nothing. The
+   packet sequence document gives the resume pair for a packet end and for
+   a sync failure.
 
 Strobes
    Every strobe of the sequencer is registered and high in the cycle after
