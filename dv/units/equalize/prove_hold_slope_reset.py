@@ -45,7 +45,7 @@ def write_lane_box(path):
 
 
 def write_config(path, gold, gate, lane_box):
-    package = ROOT / "rtl" / "ck_pkg.sv"
+    package = f'{ROOT / "rtl" / "ck_pkg.sv"} {ROOT / "rtl" / "ck_arith_pkg.sv"}'
     path.write_text(
         f"""[gold]
 read_slang --ignore-assertions --top ck_equalize {package} {lane_box} {gold}
