@@ -33,4 +33,32 @@ package ck_arith_pkg;
     return propagate ^ {generate_any[ADD_MAX_W-2:0], carry_in};
   endfunction
 
+  // Count the rows left after one level of 3:2 compression
+  function automatic int unsigned tree_rows_after(input int unsigned rows);
+    return 2 * (rows / 3) + rows % 3;
+  endfunction
+
+  // Count the rows entering a level of a tree that starts with the given rows
+  function automatic int unsigned tree_rows_at_level(input int unsigned rows, input int unsigned level);
+    int unsigned left;
+    left = rows;
+    for (int unsigned l = 0; l < level; l++) begin
+      left = tree_rows_after(left);
+    end
+    return left;
+  endfunction
+
+  // Count the levels that bring the rows down to two
+  function automatic int unsigned tree_levels(input int unsigned rows);
+    int unsigned left;
+    int unsigned levels;
+    left   = rows;
+    levels = 0;
+    while (left > 2) begin
+      left = tree_rows_after(left);
+      levels++;
+    end
+    return levels;
+  endfunction
+
 endpackage

@@ -1,6 +1,8 @@
 // Pipelined sum of signed products
 
-module ck_chest_dot #(
+module ck_chest_dot
+  import ck_arith_pkg::*;
+#(
     parameter int unsigned NUM_TERMS = 2,
     parameter int unsigned A_W = 16,
     parameter int unsigned B_W = 16,
@@ -19,33 +21,7 @@ module ck_chest_dot #(
   localparam int unsigned LOW_W = SUM_W / 2;
   localparam int unsigned HIGH_W = SUM_W - LOW_W;
 
-  // Count the rows left after each level of 3:2 compression
-  function automatic int unsigned rows_after(input int unsigned rows);
-    return 2 * (rows / 3) + rows % 3;
-  endfunction
-
-  function automatic int unsigned rows_at_level(input int unsigned level);
-    int unsigned rows;
-    rows = NUM_ROWS;
-    for (int unsigned l = 0; l < level; l++) begin
-      rows = rows_after(rows);
-    end
-    return rows;
-  endfunction
-
-  function automatic int unsigned count_levels();
-    int unsigned rows;
-    int unsigned levels;
-    rows   = NUM_ROWS;
-    levels = 0;
-    while (rows > 2) begin
-      rows = rows_after(rows);
-      levels++;
-    end
-    return levels;
-  endfunction
-
-  localparam int unsigned NUM_LEVELS = count_levels();
+  localparam int unsigned NUM_LEVELS = tree_levels(NUM_ROWS);
   localparam int unsigned SPLIT_LEVEL = SPLIT_TREE ? (NUM_LEVELS + 1) / 2 : NUM_LEVELS + 1;
 
   // Sum of the constants that keep every row non-negative
@@ -106,9 +82,9 @@ module ck_chest_dot #(
   // Compress rows, three into two per level
   // With SPLIT_TREE the rows are registered halfway down the tree.
   for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_levels
-    localparam int unsigned ROWS_IN = rows_at_level(level);
+    localparam int unsigned ROWS_IN = tree_rows_at_level(NUM_ROWS, level);
     localparam int unsigned GROUPS = ROWS_IN / 3;
-    localparam int unsigned ROWS_OUT = rows_after(ROWS_IN);
+    localparam int unsigned ROWS_OUT = tree_rows_after(ROWS_IN);
     logic [ROWS_IN-1:0][SUM_W-1:0] level_in;
     logic [ROWS_OUT-1:0][SUM_W-1:0] level_out;
 

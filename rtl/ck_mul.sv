@@ -15,33 +15,7 @@ module ck_mul
   localparam int unsigned P_W = A_W + B_W;
   localparam int unsigned NUM_ROWS = B_W + 1;
 
-  // Count the rows left after each level of 3:2 compression
-  function automatic int unsigned rows_after(input int unsigned rows);
-    return 2 * (rows / 3) + rows % 3;
-  endfunction
-
-  function automatic int unsigned rows_at_level(input int unsigned level);
-    int unsigned rows;
-    rows = NUM_ROWS;
-    for (int unsigned l = 0; l < level; l++) begin
-      rows = rows_after(rows);
-    end
-    return rows;
-  endfunction
-
-  function automatic int unsigned count_levels();
-    int unsigned rows;
-    int unsigned levels;
-    rows   = NUM_ROWS;
-    levels = 0;
-    while (rows > 2) begin
-      rows = rows_after(rows);
-      levels++;
-    end
-    return levels;
-  endfunction
-
-  localparam int unsigned NUM_LEVELS = count_levels();
+  localparam int unsigned NUM_LEVELS = tree_levels(NUM_ROWS);
 
   // Sum of the constant terms that keep every row non-negative
   function automatic logic [P_W-1:0] row_constant();
@@ -84,9 +58,9 @@ module ck_mul
 
   // Compress rows, three into two per level
   for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_levels
-    localparam int unsigned ROWS_IN = rows_at_level(level);
+    localparam int unsigned ROWS_IN = tree_rows_at_level(NUM_ROWS, level);
     localparam int unsigned GROUPS = ROWS_IN / 3;
-    localparam int unsigned ROWS_OUT = rows_after(ROWS_IN);
+    localparam int unsigned ROWS_OUT = tree_rows_after(ROWS_IN);
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_csa
       logic [P_W-1:0] x;
