@@ -26,19 +26,21 @@ ci:
 
 lint: lint-verilator lint-slang
 
-# Lint every shipped build with Verilator
-lint-verilator:
-	@for build in $(BUILDS); do \
-	  echo "lint: verilator $$build"; \
-	  verilator --lint-only -Wall --top-module $(TOP) -f rtl/$(TOP)_$$build.f -f dv/lib/macros.f rtl/lint_waivers.vlt || exit 1; \
-	done
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
+lint-verilator: $(LINT_VERILATOR)
+lint-slang: $(LINT_SLANG)
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
 
-# Lint every shipped build with slang
-lint-slang:
-	@for build in $(BUILDS); do \
-	  echo "lint: slang $$build"; \
-	  slang --top $(TOP) -Werror -f rtl/$(TOP)_$$build.f -f dv/lib/macros.f || exit 1; \
-	done
+# Lint each shipped build with Verilator
+$(LINT_VERILATOR): lint-verilator-%:
+	@echo "lint: verilator $*"
+	verilator --lint-only -Wall --top-module $(TOP) -f rtl/$(TOP)_$*.f -f dv/lib/macros.f rtl/lint_waivers.vlt
+
+# Lint each shipped build with slang
+$(LINT_SLANG): lint-slang-%:
+	@echo "lint: slang $*"
+	slang --top $(TOP) -Werror -f rtl/$(TOP)_$*.f -f dv/lib/macros.f
 
 # Elaborate every shipped build with the synthesis tool's checks
 elab:

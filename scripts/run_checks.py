@@ -3,6 +3,7 @@
 
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -19,18 +20,45 @@ def listed_known(name):
         return any(line.split()[:1] == [name] for line in handle if not line.startswith("#"))
 
 
-def run(target, jobs):
+def start(target, jobs, folder):
     command = ["make", f"-j{jobs}", "-k", "--output-sync=target", target]
-    print(f"checks: make {target}", flush=True)
-    start = time.time()
-    proc = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    lines = []
-    for line in proc.stdout:
-        sys.stdout.write(line)
-        lines.append(line.rstrip("\n"))
-    status = proc.wait()
-    print(f"checks: make {target} ended with {status} after {time.time() - start:.0f} s", flush=True)
+    print(f"checks: make {target} started", flush=True)
+    log_path = os.path.join(folder, f"{target}.log")
+    handle = open(log_path, "w")
+    proc = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, text=True)
+    return {"target": target, "proc": proc, "log": log_path, "handle": handle, "start": time.time()}
+
+
+def finish(step):
+    status = step["proc"].returncode
+    step["handle"].close()
+    with open(step["log"]) as handle:
+        lines = [line.rstrip("\n") for line in handle]
+    print(f"checks: output of make {step['target']}", flush=True)
+    for line in lines:
+        print(line)
+    print(f"checks: make {step['target']} ended with {status} after {step['seconds']:.0f} s, "
+          f"CPU {step['cpu'] / 60:.1f} min", flush=True)
     return status, lines
+
+
+def run_together(targets, jobs, folder):
+    # Start every step at once so that no core idles while one step runs its longest job
+    steps = [start(target, jobs, folder) for target in targets]
+    pending = list(steps)
+    while pending:
+        time.sleep(5)
+        for step in list(pending):
+            # Reap the step here to read the CPU time of its whole process tree
+            pid, status, usage = os.wait4(step["proc"].pid, os.WNOHANG)
+            if pid == 0:
+                continue
+            step["proc"].returncode = os.waitstatus_to_exitcode(status)
+            step["seconds"] = time.time() - step["start"]
+            step["cpu"] = usage.ru_utime + usage.ru_stime
+            print(f"checks: make {step['target']} done after {step['seconds']:.0f} s", flush=True)
+            pending.remove(step)
+    return {step["target"]: finish(step) for step in steps}
 
 
 def count_tests(lines):
@@ -58,18 +86,24 @@ def count_tests(lines):
 
 def main():
     jobs = os.cpu_count() or 2
+    folder = os.path.join("build", "checks")
+    os.makedirs(folder, exist_ok=True)
     passed = failed = known = 0
+    begin = time.time()
+
+    # Run every step side by side
+    results = run_together(["lint", "elab", "test", "formal", "mutants", "coverage"], jobs, folder)
 
     # Lint and elaboration count one check per target
     for target in ("lint", "elab"):
-        status, _ = run(target, 1)
+        status, _ = results[target]
         if status == 0:
             passed += 1
         else:
             failed += 1
 
     # Tests count their own cases
-    status, lines = run("test", jobs)
+    status, lines = results["test"]
     test_passed, test_failed, test_known = count_tests(lines)
     if status != 0 and test_failed == 0:
         test_failed = 1
@@ -81,7 +115,7 @@ def main():
     known += test_known
 
     # Formal proofs count their own properties
-    status, lines = run("formal", 1)
+    status, lines = results["formal"]
     formal_passed, formal_failed, _ = count_tests(lines)
     if status != 0 and formal_failed == 0:
         formal_failed = 1
@@ -92,7 +126,7 @@ def main():
     failed += formal_failed
 
     # Mutants of the units whose tests pass
-    status, lines = run("mutants", jobs)
+    status, lines = results["mutants"]
     summary = [MUTANT_LINE.match(line) for line in lines]
     summary = [match for match in summary if match]
     if status == 0 and summary:
@@ -102,7 +136,7 @@ def main():
         failed += 1
 
     # Line and branch coverage against the target
-    status, lines = run("coverage", 1)
+    status, lines = results["coverage"]
     summary = [COVERAGE_LINE.match(line) for line in lines]
     summary = [match for match in summary if match]
     if status == 0 and summary and summary[-1].group(1) == "met":
@@ -116,6 +150,9 @@ def main():
         failed += 1
 
     print(f"checks: {known} known failures listed in the README")
+    cpu = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"checks: all steps took {(time.time() - begin) / 60:.1f} min on {jobs} cores, "
+          f"CPU {(cpu.ru_utime + cpu.ru_stime) / 60:.1f} min")
     print(f"{passed} passed, {failed} failed")
     sys.exit(0 if failed == 0 else 1)
 
