@@ -5,6 +5,7 @@ import argparse
 import contextlib
 import json
 import os
+import re
 import shlex
 import shutil
 import signal
@@ -53,6 +54,7 @@ def parse_args():
     parser.add_argument("--timeout", type=int, default=300, help="seconds allowed to one test or step")
     parser.add_argument("--build-timeout", type=int, default=1200, help="seconds allowed to one model build")
     parser.add_argument("--only", action="append", default=[], help="run only these make targets")
+    parser.add_argument("--exclude", action="append", default=[], help="leave out make targets matching this pattern")
     parser.add_argument("--report-only", action="store_true", help="merge and report the data already in --build")
     return parser.parse_args()
 
@@ -334,6 +336,10 @@ def main():
     targets = list_targets(build)
     if args.only:
         targets = [target for target in targets if target in args.only]
+    excluded = [target for target in targets if any(re.fullmatch(pattern, target) for pattern in args.exclude)]
+    if excluded:
+        log(f"{len(excluded)} targets left out by --exclude: {' '.join(excluded)}")
+        targets = [target for target in targets if target not in excluded]
     history_path = build / "durations.json"
     history = json.loads(history_path.read_text()) if history_path.exists() else {}
     jobs, tests, skipped_targets = plan(targets, build, sim_run, history)
