@@ -8,6 +8,7 @@ FORMAL_PROOFS := \
   dv/formal/out_buffer/out_buffer_s4.sby \
   dv/formal/framer/framer.sby \
   dv/formal/framer/framer_slip.sby \
+  dv/formal/framer/framer_slip_full.sby \
   dv/formal/regs/regs.sby \
   dv/formal/regs/regs_pilots.sby \
   dv/formal/regs/regs_tables.sby

@@ -19,7 +19,44 @@ module ck_framer_formal
     input logic           [        SYM_CNT_W:0] slip_win,
     input logic           [         PIDX_W-1:0] buf_wr_next_pidx,
     input ck_derot_pair_t [CK_CFG_BUILD.num_ant-1:0] buf_rd_data,
-    input logic           [                1:0][VER_W-1:0] buf_rd_ver
+    input logic           [                1:0][VER_W-1:0] buf_rd_ver,
+
+    // Framer registers for the helper invariants
+    // The slip proofs connect these ports to the framer's registers after flattening,
+    // because the proof front end reads the framer on its own and cannot resolve a
+    // hierarchical name into it. The other proofs leave them free and drop the helpers.
+    input logic [1:0] state_active,
+    input logic [1:0][SIDX_W-1:0] state_start,
+    input logic [1:0][SYM_CNT_W:0] state_count,
+    input logic [1:0][SYM_CNT_W:0] state_left,
+    input logic [1:0] state_slip,
+    input logic [1:0] state_pend,
+    input logic [1:0] state_pend_late,
+    input logic [1:0][SYM_CNT_W:0] state_pend_win,
+    input logic state_head,
+    input logic [8:0] state_gap,
+    input logic state_reading,
+    input logic [PAIR_IDX_W:0] state_read_count,
+    input logic [PIDX_W-1:0] state_read_pidx,
+    input logic state_read_odd,
+    input ck_tag_t state_next_tag,
+
+    // Registers of the copy that never sees discarded slips
+    input logic [1:0] reference_active,
+    input logic [1:0][SIDX_W-1:0] reference_start,
+    input logic [1:0][SYM_CNT_W:0] reference_count,
+    input logic [1:0][SYM_CNT_W:0] reference_left,
+    input logic [1:0] reference_slip,
+    input logic [1:0] reference_pend,
+    input logic [1:0] reference_pend_late,
+    input logic [1:0][SYM_CNT_W:0] reference_pend_win,
+    input logic reference_head,
+    input logic [8:0] reference_gap,
+    input logic reference_reading,
+    input logic [PAIR_IDX_W:0] reference_read_count,
+    input logic [PIDX_W-1:0] reference_read_pidx,
+    input logic reference_read_odd,
+    input ck_tag_t reference_next_tag
 );
 
   localparam int unsigned NUM_ANT = CK_CFG_BUILD.num_ant;
@@ -241,6 +278,9 @@ module ck_framer_formal
   logic [1:0][WIN_W-1:0] pending_target;
   logic [1:0] carried;
   logic [1:0] carried_late;
+  logic [1:0] due;
+  logic [1:0][SIDX_W-1:0] expect_start;
+  logic [1:0] expect_slipped;
   logic [SIDX_W-1:0] tag_start;
   logic tag_pending;
   logic tag_slipped;
@@ -248,15 +288,18 @@ module ck_framer_formal
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       slip_waiting[p] = pending[p] && {1'b0, pending_target[p]} >= issued[p];
+      due[p] = pending[p] && pending_target[p] == seen[p];
+      expect_slipped[p] = carried[p] || due[p];
+      expect_start[p] = next_start[p];
+      if (carried[p]) begin
+        expect_start[p] = carried_late[p] ? next_start[p] + 1'b1 : next_start[p] - 1'b1;
+      end else if (due[p]) begin
+        expect_start[p] = pending_late[p] ? next_start[p] + 1'b1 : next_start[p] - 1'b1;
+      end
     end
-    tag_pending = pending[win_tag.pkt] && pending_target[win_tag.pkt] == seen[win_tag.pkt];
-    tag_slipped = carried[win_tag.pkt] || tag_pending;
-    tag_start = next_start[win_tag.pkt];
-    if (carried[win_tag.pkt]) begin
-      tag_start = carried_late[win_tag.pkt] ? tag_start + 1'b1 : tag_start - 1'b1;
-    end else if (tag_pending) begin
-      tag_start = pending_late[win_tag.pkt] ? tag_start + 1'b1 : tag_start - 1'b1;
-    end
+    tag_pending = due[win_tag.pkt];
+    tag_slipped = expect_slipped[win_tag.pkt];
+    tag_start = expect_start[win_tag.pkt];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -376,6 +419,90 @@ module ck_framer_formal
     end
   end
 
+  // Relate the framer's records to the expected windows
+  // A window in flight has been issued and its tag has not left. Its record already counts
+  // it and holds the start of the window after it.
+  localparam logic [WIN_W-1:0] LAST_OFFSET = WIN_W'(2);
+
+  logic young;
+  logic [1:0] in_flight;
+  logic [SIDX_W-1:0] flight_start;
+  logic [1:0][WIN_W-1:0] last_count;
+  logic [1:0][SIDX_W-1:0] record_base;
+  logic [1:0][SIDX_W-1:0] record_moved;
+  logic [1:0] record_pending;
+  logic [1:0] record_ok;
+
+  assign young = state_reading && state_read_count <= TAG_READ;
+  assign flight_start = {state_read_pidx - PIDX_W'(state_read_count), state_read_odd};
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      in_flight[p] = young && state_next_tag.pkt == p[0]
+          && COUNT_W'(since_decision[p]) > state_read_count;
+      last_count[p] = WIN_W'(num_data[p]) + LAST_OFFSET;
+      if (in_flight[p]) begin
+        record_base[p] = expect_start[p] + SIDX_W'(symbol_period(cp_long[p]));
+        record_pending[p] = pending[p] && (carried[p] || !due[p]);
+      end else begin
+        record_base[p] = next_start[p];
+        record_pending[p] = pending[p];
+      end
+      record_moved[p] = pending_late[p] ? record_base[p] + 1'b1 : record_base[p] - 1'b1;
+      if (record_pending[p]) begin
+        record_ok[p] = (state_pend[p] && state_pend_win[p] == pending_target[p]
+            && state_pend_late[p] == pending_late[p] && !state_slip[p]
+            && state_start[p] == record_base[p])
+            || (!state_pend[p] && state_slip[p] && pending_target[p] == state_count[p]
+            && state_start[p] == record_moved[p]);
+      end else begin
+        record_ok[p] = !state_pend[p] && !state_slip[p] && state_start[p] == record_base[p];
+      end
+    end
+  end
+
+  // Helper invariants
+  always_comb begin
+    if (started && rst_n) begin
+      helper_gap : assert (state_gap < 9'(symbol_period(1'b1) >> 1));
+      helper_read_bound : assert (!state_reading || state_read_count <= WINDOW);
+      helper_read_phase : assert (read_phase == (state_reading ? state_read_count : '0));
+      helper_read_copy : assert (buf_rd_pidx == state_read_pidx);
+      helper_first : assert (win_first == (state_reading && state_read_count == TAG_READ));
+      helper_tag : assert (!(state_reading && state_read_count == TAG_READ)
+          || win_tag == state_next_tag);
+      helper_version : assert (!(state_reading && state_read_count == TAG_READ - 1'b1)
+          || state_next_tag.nco_ver == ver_q[state_read_odd]);
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_packet
+    always_comb begin
+      if (started && rst_n) begin
+        helper_count : assert (state_count[p] == seen[p] + WIN_W'(in_flight[p]));
+        helper_live : assert (!state_active[p] || live[p]);
+        helper_ending : assert (!live[p] || state_active[p]
+            || (in_flight[p] && state_next_tag.last));
+        helper_last : assert (!in_flight[p]
+            || state_next_tag.last == (state_count[p] == last_count[p]));
+        helper_left : assert (!state_active[p] || (state_count[p] < last_count[p]
+            && state_count[p] + state_left[p] == last_count[p] - 1'b1));
+        helper_settled : assert (state_count[p] == '0 || since_decision[p] == '1
+            || (state_count[p] == WIN_W'(1) && state_reading
+            && COUNT_W'(since_decision[p]) >= state_read_count + 2'd2));
+        helper_waiting : assert (!state_active[p] || state_head == 1'(p)
+            || state_count[p] == '0);
+        helper_pending : assert (!live[p] || !pending[p] || (pending_target[p] >= SLIP_DISTANCE
+            && pending_target[p] < last_count[p] && pending_target[p] >= seen[p]
+            && (!carried[p] || pending_target[p] > seen[p])));
+        helper_carried : assert (!live[p] || !carried[p] || (in_flight[p] && pending[p]));
+        helper_flight : assert (!live[p] || !in_flight[p] || (flight_start == expect_start[p]
+            && state_next_tag.slip == expect_slipped[p]));
+        helper_record : assert (!live[p] || !state_active[p] || record_ok[p]);
+      end
+    end
+  end
+
   // Compare with a copy that never sees discarded slips
   if (MITER) begin : g_miter
     logic reference_slip_valid;
@@ -442,6 +569,21 @@ module ck_framer_formal
         .pkt_done        (reference_pkt_done),
         .pkt_done_pkt    (reference_pkt_done_pkt)
     );
+
+    always_comb begin
+      if (started && rst_n) begin
+        helper_twin : assert (reference_active == state_active
+            && reference_start == state_start && reference_count == state_count
+            && reference_left == state_left && reference_slip == state_slip
+            && reference_pend == state_pend && reference_pend_late == state_pend_late
+            && reference_pend_win == state_pend_win && reference_head == state_head
+            && reference_gap == state_gap && reference_reading == state_reading
+            && reference_read_count == state_read_count
+            && reference_read_pidx == state_read_pidx
+            && reference_read_odd == state_read_odd
+            && reference_next_tag == state_next_tag);
+      end
+    end
 
     // Discarded slip property
     always_comb begin

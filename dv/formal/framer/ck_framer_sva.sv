@@ -156,6 +156,9 @@ module ck_framer_sva
   logic [1:0][WIN_W-1:0] pending_target;
   logic [1:0] carried;
   logic [1:0] carried_late;
+  logic [1:0] due;
+  logic [1:0][SIDX_W-1:0] expect_start;
+  logic [1:0] expect_slipped;
   logic [SIDX_W-1:0] tag_start;
   logic tag_pending;
   logic tag_slipped;
@@ -163,15 +166,18 @@ module ck_framer_sva
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       slip_waiting[p] = pending[p] && {1'b0, pending_target[p]} >= issued[p];
+      due[p] = pending[p] && pending_target[p] == seen[p];
+      expect_slipped[p] = carried[p] || due[p];
+      expect_start[p] = next_start[p];
+      if (carried[p]) begin
+        expect_start[p] = carried_late[p] ? next_start[p] + 1'b1 : next_start[p] - 1'b1;
+      end else if (due[p]) begin
+        expect_start[p] = pending_late[p] ? next_start[p] + 1'b1 : next_start[p] - 1'b1;
+      end
     end
-    tag_pending = pending[win_tag.pkt] && pending_target[win_tag.pkt] == seen[win_tag.pkt];
-    tag_slipped = carried[win_tag.pkt] || tag_pending;
-    tag_start = next_start[win_tag.pkt];
-    if (carried[win_tag.pkt]) begin
-      tag_start = carried_late[win_tag.pkt] ? tag_start + 1'b1 : tag_start - 1'b1;
-    end else if (tag_pending) begin
-      tag_start = pending_late[win_tag.pkt] ? tag_start + 1'b1 : tag_start - 1'b1;
-    end
+    tag_pending = due[win_tag.pkt];
+    tag_slipped = expect_slipped[win_tag.pkt];
+    tag_start = expect_start[win_tag.pkt];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,26 +1,0 @@
-# package: FFT_N=16 SIDX_W=6 SYM_CNT_W=3
-# package-text: 11'd640 : 11'd576 => 11'd20 : 11'd18
-
-[tasks]
-accepted_slip_acknowledged
-slip_moves_window
-discarded_slip_ignored
-
-[options]
-mode prove
-
-[engines]
-abc pdr
-
-[script]
-read_slang --ignore-assertions ck_pkg_formal.sv ck_framer.sv --top ck_framer
-~discarded_slip_ignored: read_slang ck_pkg_formal.sv ck_framer_formal.sv --top ck_framer_formal
-discarded_slip_ignored: read_slang ck_pkg_formal.sv ck_framer_formal.sv --top ck_framer_formal -G MITER=1
-prep -top ck_framer_formal
-accepted_slip_acknowledged: chformal -assert -remove c:* c:accepted_slip_acknowledged %d
-slip_moves_window: chformal -assert -remove c:* c:slip_moves_window %d
-discarded_slip_ignored: chformal -assert -remove c:* c:g_miter.discarded_slip_ignored %d
-
-[files]
-rtl/ck_framer.sv
-dv/formal/framer/ck_framer_formal.sv
