@@ -3,7 +3,9 @@
 module ck_framer_formal
   import ck_pkg::*;
 #(
-    parameter bit MITER = 1'b0
+    parameter bit MITER = 1'b0,
+    // Width of the framer's spacing counter
+    parameter int unsigned GAP_W = 9
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -24,7 +26,7 @@ module ck_framer_formal
     // Framer registers for the helper invariants
     // The slip proofs connect these ports to the framer's registers after flattening,
     // because the proof front end reads the framer on its own and cannot resolve a
-    // hierarchical name into it. The other proofs leave them free and drop the helpers.
+    // hierarchical name into it. The other proofs drop these ports and the helpers.
     input logic [1:0] state_active,
     input logic [1:0][SIDX_W-1:0] state_start,
     input logic [1:0][SYM_CNT_W:0] state_count,
@@ -34,7 +36,7 @@ module ck_framer_formal
     input logic [1:0] state_pend_late,
     input logic [1:0][SYM_CNT_W:0] state_pend_win,
     input logic state_head,
-    input logic [8:0] state_gap,
+    input logic [GAP_W-1:0] state_gap,
     input logic state_reading,
     input logic [PAIR_IDX_W:0] state_read_count,
     input logic [PIDX_W-1:0] state_read_pidx,
@@ -51,7 +53,7 @@ module ck_framer_formal
     input logic [1:0] reference_pend_late,
     input logic [1:0][SYM_CNT_W:0] reference_pend_win,
     input logic reference_head,
-    input logic [8:0] reference_gap,
+    input logic [GAP_W-1:0] reference_gap,
     input logic reference_reading,
     input logic [PAIR_IDX_W:0] reference_read_count,
     input logic [PIDX_W-1:0] reference_read_pidx,
@@ -464,7 +466,7 @@ module ck_framer_formal
   // Helper invariants
   always_comb begin
     if (started && rst_n) begin
-      helper_gap : assert (state_gap < 9'(symbol_period(1'b1) >> 1));
+      helper_gap : assert (state_gap < GAP_W'(symbol_period(1'b1) >> 1));
       helper_read_bound : assert (!state_reading || state_read_count <= WINDOW);
       helper_read_phase : assert (read_phase == (state_reading ? state_read_count : '0));
       helper_read_copy : assert (buf_rd_pidx == state_read_pidx);

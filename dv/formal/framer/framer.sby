@@ -19,6 +19,8 @@ abc pdr
 [script]
 read_slang --ignore-assertions ck_pkg_formal.sv ck_framer.sv --top ck_framer
 read_slang ck_pkg_formal.sv ck_framer_formal.sv --top ck_framer_formal
+# Drop the slip proofs' helper ports, which these properties leave unused
+delete -input w:state_* w:reference_*
 prep -top ck_framer_formal
 first_in_window: chformal -assert -remove c:* c:first_in_window %d
 window_continues: chformal -assert -remove c:* c:window_continues %d
