@@ -2,12 +2,10 @@
 
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge
 
 import top_packets as tp
-from top_checks import (BUILD_MASK, DRAIN_MARGIN, check_results, check_strobes, commit, configure, fail_on_beats,
-                        model_tables, packets_entered, quiet, reset_alone, reset_in_traffic, run_and_check,
-                        wait_beats)
+from top_checks import (BUILD_MASK, configure, model_tables, reset_alone, reset_in_traffic, run_and_check,
+                        run_with_commit_after_trigger)
 from top_env import NUM_ANT, REGS, Runner, check_assertions, start
 
 DEAD_ANTENNA = 2
@@ -102,32 +100,7 @@ async def antenna_mask_change_back_to_back(dut):
     samples = tp.even(np.concatenate([a, b], axis=1))
     expected = tp.expected_sequence(samples, tables, [first, second])
     received(expected, "mask change", 2)
-    apb = await start(dut)
-    await configure(dut, apb, tables, first)
-    runner = Runner(dut, "mask change")
-    valid, pairs = tp.stimulus(samples, BUILD_MASK)
-    run_id = await runner.run((valid, pairs), tp.random_ready(len(valid) + DRAIN_MARGIN, np.random.default_rng(502)))
-
-    # Commit the second mask once the first packet has triggered
-    for _ in range(len(valid)):
-        await RisingEdge(dut.clk)
-        if int(dut.agc_freeze.value):
-            break
-    assert int(dut.agc_freeze.value), "mask change: the first packet never triggered"
-    await commit(apb, second)
-    dut._log.info("mask change: mask 0x6 committed after the first trigger")
-
-    await wait_beats(dut, len(expected.beats), len(valid) + DRAIN_MARGIN, "mask change")
-    await quiet(dut, "mask change")
-    beats = runner.beats(run_id)
-    fail_on_beats(beats, expected.beats, "mask change")
-    assert len(beats) == len(expected.beats), f"mask change: {len(beats)} beats, model {len(expected.beats)}"
-    firsts = [b.index for b in beats if b.pkt_first]
-    assert firsts == [0, 2 * 192], f"mask change: first-beat marks at {firsts}"
-    check_strobes(runner.events(run_id), expected.detections,
-                  expected.false_triggers + expected.sync_failures + packets_entered(expected, samples.shape[1]),
-                  "mask change")
-    await check_results(apb, expected, "mask change")
+    await run_with_commit_after_trigger(dut, tables, samples, expected, first, second, 502, "mask change", [0, 2 * 192])
     await check_assertions(dut)
 
 

@@ -9,10 +9,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 
 import top_packets as tp
 from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, reset, start, unpack_lanes
-from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, STATE_RUN, STATE_SEARCH, check_results,
-                         check_strobes, commit, configure, fail_on_beats, model_tables, packets_entered, quiet,
-                         reset_alone, reset_in_traffic, run_and_check, setting_words, strobe_rises,
-                         wait_beats)
+from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, STATE_RUN, STATE_SEARCH, check_strobes, configure,
+                         fail_on_beats, model_tables, packets_entered, quiet, reset_alone, reset_in_traffic,
+                         run_and_check, run_with_commit_after_trigger, setting_words, strobe_rises, wait_beats)
 
 
 # Longest stall without a drop from any start, from the interface's stall bound table
@@ -111,34 +110,8 @@ async def back_to_back_packets_new_settings(dut):
     expected = tp.expected_sequence(samples, tables, [first, second])
     assert len(expected.packets) == 2 and all(p.decision.ok for p in expected.packets), (
         "the model did not receive both test packets")
-    apb = await start(dut)
-    await configure(dut, apb, tables, first)
-    runner = Runner(dut, "back to back")
-    valid, pairs = tp.stimulus(samples, BUILD_MASK)
-    pattern = tp.random_ready(len(valid) + DRAIN_MARGIN, np.random.default_rng(201))
-    run_id = await runner.run((valid, pairs), pattern)
-
-    # Commit the second packet's settings once the first has triggered
-    for _ in range(len(valid)):
-        await RisingEdge(dut.clk)
-        if int(dut.agc_freeze.value):
-            break
-    assert int(dut.agc_freeze.value), "back to back: the first packet never triggered"
-    await commit(apb, second)
-    dut._log.info("back to back: second settings committed after the first trigger")
-
-    await wait_beats(dut, len(expected.beats), len(valid) + DRAIN_MARGIN, "back to back")
-    await quiet(dut, "back to back")
-    beats = runner.beats(run_id)
-    fail_on_beats(beats, expected.beats, "back to back")
-    assert len(beats) == len(expected.beats), f"back to back: {len(beats)} beats, model {len(expected.beats)}"
-    firsts = [b.index for b in beats if b.pkt_first]
-    lasts = [b.index for b in beats if b.pkt_last]
-    assert firsts == [0, 2 * 192] and lasts == [2 * 192 - 1, 5 * 192 - 1], f"packet marks at {firsts} and {lasts}"
-    check_strobes(runner.events(run_id), expected.detections,
-                  expected.false_triggers + expected.sync_failures
-                  + packets_entered(expected, samples.shape[1]), "back to back")
-    await check_results(apb, expected, "back to back")
+    await run_with_commit_after_trigger(dut, tables, samples, expected, first, second, 201, "back to back",
+                                        [0, 2 * 192], [2 * 192 - 1, 5 * 192 - 1])
     await check_assertions(dut)
 
 

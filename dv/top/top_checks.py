@@ -4,7 +4,7 @@ import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 import top_packets as tp
-from top_env import NUM_ANT, REGS
+from top_env import NUM_ANT, REGS, Runner, start
 
 BUILD_MASK = (1 << NUM_ANT) - 1
 STATE_SEARCH = 1 << REGS.STATE_SEQ_SHIFT | REGS.STATE_ENABLED
@@ -194,6 +194,40 @@ async def run_and_check(dut, apb, runner, samples, expected, what, gaps=None, re
     await check_results(apb, expected, what, mismatches=mismatches)
     dut._log.info(f"{what}: {len(beats)} beats, strobes and results match the model")
     return run_id
+
+
+async def run_with_commit_after_trigger(dut, tables, samples, expected, first, second, seed, what, first_marks,
+                                        last_marks=None):
+    """Stream back-to-back packets, commit the second settings once the first has triggered, compare with the model."""
+    apb = await start(dut)
+    await configure(dut, apb, tables, first)
+    runner = Runner(dut, what)
+    valid, pairs = tp.stimulus(samples, BUILD_MASK)
+    pattern = tp.random_ready(len(valid) + DRAIN_MARGIN, np.random.default_rng(seed))
+    run_id = await runner.run((valid, pairs), pattern)
+
+    # Commit the second packet's settings once the first has triggered
+    for _ in range(len(valid)):
+        await RisingEdge(dut.clk)
+        if int(dut.agc_freeze.value):
+            break
+    assert int(dut.agc_freeze.value), f"{what}: the first packet never triggered"
+    await commit(apb, second)
+    dut._log.info(f"{what}: second packet's settings committed after the first trigger")
+
+    await wait_beats(dut, len(expected.beats), len(valid) + DRAIN_MARGIN, what)
+    await quiet(dut, what)
+    beats = runner.beats(run_id)
+    fail_on_beats(beats, expected.beats, what)
+    assert len(beats) == len(expected.beats), f"{what}: {len(beats)} beats, model {len(expected.beats)}"
+    firsts = [b.index for b in beats if b.pkt_first]
+    lasts = [b.index for b in beats if b.pkt_last]
+    assert firsts == first_marks and (last_marks is None or lasts == last_marks), (
+        f"{what}: packet marks at {firsts} and {lasts}")
+    check_strobes(runner.events(run_id), expected.detections,
+                  expected.false_triggers + expected.sync_failures + packets_entered(expected, samples.shape[1]),
+                  what)
+    await check_results(apb, expected, what)
 
 
 async def release_reset(dut, cycles=5):
