@@ -32,10 +32,13 @@ module ck_common_tb;
     logic [63:0] stimulus;
     logic signed [A_W+B_W-1:0] p;
 
-    ck_common_port #(
-        .IN_W (64),
+    ck_unit_port #(
+        .IN_W(64),
         .OUT_W(A_W + B_W),
-        .NAME ($sformatf("mul_%0dx%0d", A_W, B_W))
+        .NAME($sformatf("mul_%0dx%0d", A_W, B_W)),
+        .MAX_WORDS(70000),
+        .TAIL_CYCLES(40),
+        .RECORD_AFTER_DRIVE(1'b0)
     ) u_port (
         .clk     (clk),
         .start   (start_mul),
@@ -70,10 +73,13 @@ module ck_common_tb;
     logic signed [A_W+B_W:0] p_re;
     logic signed [A_W+B_W:0] p_im;
 
-    ck_common_port #(
-        .IN_W (128),
+    ck_unit_port #(
+        .IN_W(128),
         .OUT_W(2 * (A_W + B_W + 1)),
-        .NAME ($sformatf("cmul_%0dx%0d", A_W, B_W))
+        .NAME($sformatf("cmul_%0dx%0d", A_W, B_W)),
+        .MAX_WORDS(70000),
+        .TAIL_CYCLES(40),
+        .RECORD_AFTER_DRIVE(1'b0)
     ) u_port (
         .clk     (clk),
         .start   (start_cmul),
@@ -112,10 +118,13 @@ module ck_common_tb;
     logic signed [ANGLE_W-1:0] angle;
     logic signed [IN_W+1:0] mag;
 
-    ck_common_port #(
-        .IN_W (64),
+    ck_unit_port #(
+        .IN_W(64),
         .OUT_W(ANGLE_W + IN_W + 2),
-        .NAME ($sformatf("cordic_%0d_%0d", IN_W, ITER))
+        .NAME($sformatf("cordic_%0d_%0d", IN_W, ITER)),
+        .MAX_WORDS(70000),
+        .TAIL_CYCLES(40),
+        .RECORD_AFTER_DRIVE(1'b0)
     ) u_port (
         .clk     (clk),
         .start   (start_cordic),
@@ -143,10 +152,13 @@ module ck_common_tb;
   logic signed [15:0] cos_value;
   logic signed [15:0] sin_value;
 
-  ck_common_port #(
-      .IN_W (16),
+  ck_unit_port #(
+      .IN_W(16),
       .OUT_W(32),
-      .NAME ("sincos")
+      .NAME("sincos"),
+      .MAX_WORDS(70000),
+      .TAIL_CYCLES(40),
+      .RECORD_AFTER_DRIVE(1'b0)
   ) u_sincos_port (
       .clk     (clk),
       .start   (start_sincos),
@@ -178,10 +190,13 @@ module ck_common_tb;
     logic [255:0] stimulus;
     logic [WIDTH-1:0] rd_data;
 
-    ck_common_port #(
-        .IN_W (256),
+    ck_unit_port #(
+        .IN_W(256),
         .OUT_W(WIDTH),
-        .NAME ($sformatf("ram_1r1w_%0dx%0d", DEPTH, WIDTH))
+        .NAME($sformatf("ram_1r1w_%0dx%0d", DEPTH, WIDTH)),
+        .MAX_WORDS(70000),
+        .TAIL_CYCLES(40),
+        .RECORD_AFTER_DRIVE(1'b0)
     ) u_port (
         .clk     (clk),
         .start   (start_ram),
@@ -211,10 +226,13 @@ module ck_common_tb;
     logic [255:0] stimulus;
     logic [WIDTH-1:0] rd_data;
 
-    ck_common_port #(
-        .IN_W (256),
+    ck_unit_port #(
+        .IN_W(256),
         .OUT_W(WIDTH),
-        .NAME ($sformatf("ram_1p_%0dx%0d", DEPTH, WIDTH))
+        .NAME($sformatf("ram_1p_%0dx%0d", DEPTH, WIDTH)),
+        .MAX_WORDS(70000),
+        .TAIL_CYCLES(40),
+        .RECORD_AFTER_DRIVE(1'b0)
     ) u_port (
         .clk     (clk),
         .start   (start_ram),

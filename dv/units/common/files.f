@@ -8,5 +8,5 @@ rtl/ck_sincos.sv
 rtl/ck_ram_1r1w.sv
 rtl/ck_ram_1p.sv
 -f dv/lib/macros.f
-dv/units/common/ck_common_port.sv
+dv/lib/ck_unit_port.sv
 dv/units/common/ck_common_tb.sv

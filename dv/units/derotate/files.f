@@ -5,5 +5,5 @@ rtl/ck_cmul.sv
 rtl/ck_sine_rom.sv
 rtl/ck_sincos.sv
 rtl/ck_derotate.sv
-dv/units/derotate/ck_unit_port.sv
+dv/lib/ck_unit_port.sv
 dv/units/derotate/ck_derotate_tb.sv

@@ -1,4 +1,4 @@
 rtl/ck_pkg.sv
 rtl/ck_input.sv
-dv/units/derotate/ck_unit_port.sv
+dv/lib/ck_unit_port.sv
 dv/units/input/ck_input_tb.sv

@@ -46,10 +46,13 @@ module ck_out_buffer_tb;
     41'd0, early_end_lost, drop, m_axis_tvalid, m_axis_tuser, m_axis_tlast, m_axis_tdata
   };
 
-  ck_common_port #(
-      .IN_W (128),
+  ck_unit_port #(
+      .IN_W(128),
       .OUT_W(128),
-      .NAME ("out_buffer")
+      .NAME("out_buffer"),
+      .MAX_WORDS(70000),
+      .TAIL_CYCLES(40),
+      .RECORD_AFTER_DRIVE(1'b0)
   ) u_port (
       .clk     (clk),
       .start   (start),

@@ -1,9 +1,12 @@
-// Stimulus player and result recorder
+// Unit stimulus player and result recorder
 
-module ck_common_port #(
-    parameter int unsigned IN_W  = 64,
-    parameter int unsigned OUT_W = 64,
-    parameter string       NAME  = "port"
+module ck_unit_port #(
+    parameter int unsigned IN_W               = 64,
+    parameter int unsigned OUT_W              = 64,
+    parameter string       NAME               = "port",
+    parameter int unsigned MAX_WORDS          = 40000,
+    parameter int unsigned TAIL_CYCLES        = 0,
+    parameter bit          RECORD_AFTER_DRIVE = 1'b1
 ) (
     input  logic             clk,
     input  logic             start,
@@ -11,9 +14,6 @@ module ck_common_port #(
     input  logic [OUT_W-1:0] result,
     output logic             done
 );
-
-  localparam int unsigned MAX_WORDS = 70000;
-  localparam int unsigned TAIL_CYCLES = 40;
 
   logic [IN_W-1:0] words[MAX_WORDS];
   string directory;
@@ -51,11 +51,19 @@ module ck_common_port #(
     $fclose(in_file);
     $display("%s: playing %0d words", NAME, count);
 
+    // With RECORD_AFTER_DRIVE the result on line i is the one seen in the cycle that word i is presented,
+    // otherwise it is the result of the cycle before.
     out_file = $fopen({directory, "/", NAME, ".out"}, "w");
     for (int unsigned i = 0; i < count + TAIL_CYCLES; i++) begin
       @(negedge clk);
-      $fwrite(out_file, "%h\n", result);
+      if (!RECORD_AFTER_DRIVE) begin
+        $fwrite(out_file, "%h\n", result);
+      end
       stimulus = i < count ? words[i] : '0;
+      if (RECORD_AFTER_DRIVE) begin
+        #0.5;
+        $fwrite(out_file, "%h\n", result);
+      end
     end
     $fclose(out_file);
     done = 1'b1;
