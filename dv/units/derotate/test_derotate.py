@@ -55,6 +55,19 @@ class Stream:
     def last(self):
         return self.cycles[-1]
 
+    def acquire(self, incr):
+        self.last().acq_valid = True
+        self.last().acq_incr = incr
+
+    def plan(self, start, pkt):
+        self.last().plan_valid = True
+        self.last().plan_start = start
+        self.last().plan_pkt = pkt
+
+    def run_to(self, sidx, valid_rate):
+        while self.next_sidx < sidx:
+            self.idle(1, valid_rate=valid_rate)
+
 
 def pack(cycle, rst_n):
     word = int(rst_n)
@@ -186,6 +199,14 @@ def check_float(dut, name, result, rtl_pairs, grid=()):
     assert worst < 1.5, f"{name}: rotation error {worst:.2f} LSB"
 
 
+async def run_and_check(dut, name, stream, grid=()):
+    """Run a stream and compare it with the model's pairs and with an ideal rotation."""
+    rtl_pairs = await run_stream(dut, name, stream)
+    result = check_against_model(dut, name, stream, rtl_pairs)
+    check_float(dut, name, result, rtl_pairs, grid)
+    return rtl_pairs, result
+
+
 def boundaries_of(start, period, num_data, slips=()):
     """Window starts of a grid, moved by its slips (window, late)."""
     grid = []
@@ -228,8 +249,7 @@ async def corrections_at_odd_and_even_boundaries(dut):
     stream = Stream(11, contexts=[(0, 12), (1, 10)])
     lead_in(stream)
     stream.idle(1, valid_rate=0.9)
-    stream.last().acq_valid = True
-    stream.last().acq_incr = -29_000_000
+    stream.acquire(-29_000_000)
     stream.idle(60, valid_rate=0.9)
     odd_start = (stream.next_sidx - 101) | 1
     stream.idle(400, valid_rate=0.95)
@@ -237,45 +257,34 @@ async def corrections_at_odd_and_even_boundaries(dut):
 
     # Plan an odd grid in the past and correct it from both ports
     stream.idle(1, valid_rate=0.95)
-    stream.last().plan_valid = True
-    stream.last().plan_start = odd_start
-    stream.last().plan_pkt = 0
+    stream.plan(odd_start, 0)
     stream.idle(50, valid_rate=0.95)
     first_land = max(7, window_ahead(stream, odd_grid))
     correct(stream.last(), 0, 0, 123_457, first_land)
-    while stream.next_sidx < odd_grid[first_land] + 200:
-        stream.idle(1, valid_rate=0.95)
+    stream.run_to(odd_grid[first_land] + 200, 0.95)
     second_land = window_ahead(stream, odd_grid)
     correct(stream.last(), 0, 0, -40_001, second_land)
     correct(stream.last(), 1, 0, 7_777, second_land)
-    while stream.next_sidx < odd_grid[-1] + 200:
-        stream.idle(1, valid_rate=0.95)
+    stream.run_to(odd_grid[-1] + 200, 0.95)
 
     # Start a second packet on an even grid
     stream.idle(1, valid_rate=0.95)
-    stream.last().acq_valid = True
-    stream.last().acq_incr = 31_000_001
+    stream.acquire(31_000_001)
     stream.idle(300, valid_rate=1.0)
     even_start = (stream.next_sidx - 200) & ~1
     even_grid = boundaries_of(even_start, 640, 10)
     stream.idle(1, valid_rate=1.0)
-    stream.last().plan_valid = True
-    stream.last().plan_start = even_start
-    stream.last().plan_pkt = 1
+    stream.plan(even_start, 1)
     stream.idle(30, valid_rate=1.0)
     third_land = max(6, window_ahead(stream, even_grid))
     correct(stream.last(), 1, 1, -555_555, third_land)
-    while stream.next_sidx < even_grid[third_land] + 100:
-        stream.idle(1, valid_rate=0.8)
+    stream.run_to(even_grid[third_land] + 100, 0.8)
     fourth_land = window_ahead(stream, even_grid)
     correct(stream.last(), 0, 1, 99_999, fourth_land)
-    while stream.next_sidx < even_grid[-1] + 100:
-        stream.idle(1, valid_rate=0.8)
+    stream.run_to(even_grid[-1] + 100, 0.8)
     stream.idle(40)
 
-    rtl_pairs = await run_stream(dut, "odd and even", stream)
-    result = check_against_model(dut, "odd and even", stream, rtl_pairs)
-    check_float(dut, "odd and even", result, rtl_pairs, set(odd_grid) | set(even_grid))
+    rtl_pairs, result = await run_and_check(dut, "odd and even", stream, set(odd_grid) | set(even_grid))
     applied = [sidx for sidx, _, _ in result.applied]
     dut._log.info("odd and even: applied at %s", applied)
     want = [odd_grid[first_land], odd_grid[second_land], even_grid[third_land], even_grid[fourth_land]]
@@ -290,8 +299,7 @@ async def stale_corrections_are_discarded(dut):
     stream = Stream(12, contexts=[(0, 1), (0, 9)])
     lead_in(stream)
     stream.idle(1, valid_rate=1.0)
-    stream.last().acq_valid = True
-    stream.last().acq_incr = 5_000_000
+    stream.acquire(5_000_000)
     stream.idle(20, valid_rate=1.0)
 
     # Correct before any plan
@@ -300,9 +308,7 @@ async def stale_corrections_are_discarded(dut):
     stream.idle(100, valid_rate=1.0)
     start = stream.next_sidx - 150
     stream.idle(1, valid_rate=1.0)
-    stream.last().plan_valid = True
-    stream.last().plan_start = start
-    stream.last().plan_pkt = 0
+    stream.plan(start, 0)
     stream.idle(20, valid_rate=1.0)
 
     # Correct with the wrong packet bit, and for a window past the packet's last
@@ -317,40 +323,31 @@ async def stale_corrections_are_discarded(dut):
 
     # Correct in the cycle of a new acquisition
     stream.idle(1, valid_rate=1.0)
-    stream.last().acq_valid = True
-    stream.last().acq_incr = -1_234_567
+    stream.acquire(-1_234_567)
     correct(stream.last(), 0, 0, 4_000_000, 6)
     correct(stream.last(), 1, 0, 4_000_000, 6)
     stream.idle(300, valid_rate=1.0)
 
     # Correct one cycle before a new acquisition, with the grid running
     stream.idle(1, valid_rate=1.0)
-    stream.last().plan_valid = True
-    stream.last().plan_start = stream.next_sidx - 40
-    stream.last().plan_pkt = 1
+    stream.plan(stream.next_sidx - 40, 1)
     stream.idle(30, valid_rate=1.0)
     correct(stream.last(), 0, 1, 5_000_000, 8)
     correct(stream.last(), 1, 1, 70_000, 8)
     stream.idle(1, valid_rate=1.0)
-    stream.last().acq_valid = True
-    stream.last().acq_incr = 2_222_222
+    stream.acquire(2_222_222)
     stream.idle(300, valid_rate=1.0)
     last_start = stream.next_sidx - 40
-    stream.last().plan_valid = True
-    stream.last().plan_start = last_start
-    stream.last().plan_pkt = 1
+    stream.plan(last_start, 1)
     last_grid = boundaries_of(last_start, 576, 9)
 
     # Correct once validly so that any leftover of the discarded ones would show
     stream.idle(30, valid_rate=1.0)
     correct(stream.last(), 1, 1, 12_345, 6)
-    while stream.next_sidx < last_grid[-1] + 100:
-        stream.idle(1, valid_rate=1.0)
+    stream.run_to(last_grid[-1] + 100, 1.0)
     stream.idle(40)
 
-    rtl_pairs = await run_stream(dut, "stale", stream)
-    result = check_against_model(dut, "stale", stream, rtl_pairs)
-    check_float(dut, "stale", result, rtl_pairs, set(last_grid))
+    rtl_pairs, result = await run_and_check(dut, "stale", stream, set(last_grid))
     assert len(result.applied) == 1, f"stale: applied at {result.applied}, expected only the last one"
     assert result.applied[0][0] == last_grid[6], "stale: the valid correction landed off its window"
     assert result.applied[0][1] == (2_222_222 - 12_345) % NCO_MOD, "stale: wrong increment applied"
@@ -363,17 +360,14 @@ async def drain_with_input_stopped(dut):
     stream = Stream(13, contexts=[(0, 2), (0, 2)])
     lead_in(stream)
     stream.idle(1, valid_rate=1.0)
-    stream.last().acq_valid = True
-    stream.last().acq_incr = 123_456_789
+    stream.acquire(123_456_789)
     stream.idle(77, valid_rate=0.7, full_scale=True)
     last_cycle = stream.now - 1
     while not stream.cycles[last_cycle].smp_valid:
         last_cycle -= 1
     stream.idle(60)
 
-    rtl_pairs = await run_stream(dut, "drain", stream)
-    result = check_against_model(dut, "drain", stream, rtl_pairs)
-    check_float(dut, "drain", result, rtl_pairs)
+    rtl_pairs, result = await run_and_check(dut, "drain", stream)
     sent = sum(c.smp_valid for c in stream.cycles)
     assert len(rtl_pairs) == sent, f"drain: {len(rtl_pairs)} of {sent} pairs left"
     assert rtl_pairs[-1][0] == last_cycle + derotate.LATENCY, "drain: last pair late"
@@ -392,17 +386,13 @@ async def corrections_at_the_settling_limit(dut):
     stream = Stream(14, contexts=[(0, 14), (0, 14)])
     lead_in(stream)
     stream.idle(1, valid_rate=1.0)
-    stream.last().acq_valid = True
-    stream.last().acq_incr = 2_000_000
+    stream.acquire(2_000_000)
     stream.idle(300, valid_rate=1.0)
     start = stream.next_sidx - 101
     stream.idle(1, valid_rate=1.0)
-    stream.last().plan_valid = True
-    stream.last().plan_start = start
-    stream.last().plan_pkt = 0
+    stream.plan(start, 0)
     grid = boundaries_of(start, 576, 14)
-    while stream.next_sidx < grid[-1] + 100:
-        stream.idle(1, valid_rate=0.9)
+    stream.run_to(grid[-1] + 100, 0.9)
     stream.idle(40)
 
     # Place corrections exactly the settling cycles before their windows
@@ -410,9 +400,7 @@ async def corrections_at_the_settling_limit(dut):
         at = cycle_of_sample(stream, grid[k]) - derotate.SETTLE
         correct(stream.cycles[at], 0, 0, 10_000 * k, k)
 
-    rtl_pairs = await run_stream(dut, "settling limit", stream)
-    result = check_against_model(dut, "settling limit", stream, rtl_pairs)
-    check_float(dut, "settling limit", result, rtl_pairs, set(grid))
+    rtl_pairs, result = await run_and_check(dut, "settling limit", stream, set(grid))
     applied = [sidx for sidx, _, _ in result.applied]
     dut._log.info("settling limit: applied at %s", applied)
     assert applied == [grid[6], grid[9], grid[11], grid[15]], f"settling limit: applied at {applied}"
@@ -424,14 +412,11 @@ async def slips_move_the_grid(dut):
     stream = Stream(16, contexts=[(1, 14), (0, 3)])
     lead_in(stream)
     stream.idle(1, valid_rate=1.0)
-    stream.last().acq_valid = True
-    stream.last().acq_incr = -7_000_000
+    stream.acquire(-7_000_000)
     stream.idle(200, valid_rate=0.9)
     start = stream.next_sidx - 300
     stream.idle(1, valid_rate=0.9)
-    stream.last().plan_valid = True
-    stream.last().plan_start = start
-    stream.last().plan_pkt = 0
+    stream.plan(start, 0)
     stream.idle(20, valid_rate=0.9)
     slips = []
 
@@ -447,26 +432,22 @@ async def slips_move_the_grid(dut):
     grid = boundaries_of(start, 640, 14, slips)
     stream.idle(5, valid_rate=0.9)
     correct(stream.last(), 0, 0, 80_000, 7)
-    while stream.next_sidx < grid[7] + 50:
-        stream.idle(1, valid_rate=0.9)
+    stream.run_to(grid[7] + 50, 0.9)
     slip(8, True)
     grid = boundaries_of(start, 640, 14, slips)
-    while stream.next_sidx < grid[8] - 80:
-        stream.idle(1, valid_rate=0.9)
+    stream.run_to(grid[8] - 80, 0.9)
     slip(9, True)
     grid = boundaries_of(start, 640, 14, slips)
     stream.idle(2, valid_rate=0.9)
     correct(stream.last(), 1, 0, -60_000, 10)
-    while stream.next_sidx < grid[10] + 50:
-        stream.idle(1, valid_rate=0.9)
+    stream.run_to(grid[10] + 50, 0.9)
     slip(11, False)
     stream.idle(3, valid_rate=0.9)
     slip_late_window = window_ahead(stream, boundaries_of(start, 640, 14, slips)) + 1
     grid = boundaries_of(start, 640, 14, slips)
     correct(stream.last(), 0, 0, 33_333, max(12, slip_late_window))
     landing = max(12, slip_late_window)
-    while stream.next_sidx < grid[-1] + 100:
-        stream.idle(1, valid_rate=0.9)
+    stream.run_to(grid[-1] + 100, 0.9)
 
     # Slips of another packet or before any plan do nothing
     stream.idle(1, valid_rate=0.9)
@@ -475,9 +456,7 @@ async def slips_move_the_grid(dut):
     stream.last().slip_win = 5
     stream.idle(40)
 
-    rtl_pairs = await run_stream(dut, "slips", stream)
-    result = check_against_model(dut, "slips", stream, rtl_pairs)
-    check_float(dut, "slips", result, rtl_pairs, set(grid))
+    rtl_pairs, result = await run_and_check(dut, "slips", stream, set(grid))
     applied = [sidx for sidx, _, _ in result.applied]
     want = [grid[7], grid[10], grid[landing]]
     dut._log.info("slips: grid %s, applied at %s", grid, applied)
@@ -491,18 +470,14 @@ async def slip_and_correction_on_one_window(dut):
     stream = Stream(18, contexts=[(0, 14), (0, 14)])
     lead_in(stream)
     stream.idle(1, valid_rate=1.0)
-    stream.last().acq_valid = True
-    stream.last().acq_incr = 9_000_000
+    stream.acquire(9_000_000)
     stream.idle(200, valid_rate=0.9)
     start = (stream.next_sidx - 200) | 1
     stream.idle(1, valid_rate=0.9)
-    stream.last().plan_valid = True
-    stream.last().plan_start = start
-    stream.last().plan_pkt = 0
+    stream.plan(start, 0)
     slips = [(7, True), (10, False)]
     grid = boundaries_of(start, 576, 14, slips)
-    while stream.next_sidx < grid[-1] + 100:
-        stream.idle(1, valid_rate=0.9)
+    stream.run_to(grid[-1] + 100, 0.9)
     stream.idle(40)
 
     # Present each slip 60 cycles and its correction 57 cycles before the window
@@ -514,9 +489,7 @@ async def slip_and_correction_on_one_window(dut):
         stream.cycles[at].slip_win = window
         correct(stream.cycles[at + 3], 0, 0, delta, window)
 
-    rtl_pairs = await run_stream(dut, "slip and correction", stream)
-    result = check_against_model(dut, "slip and correction", stream, rtl_pairs)
-    check_float(dut, "slip and correction", result, rtl_pairs, set(grid))
+    rtl_pairs, result = await run_and_check(dut, "slip and correction", stream, set(grid))
     applied = [sidx for sidx, _, _ in result.applied]
     dut._log.info("slip and correction: applied at %s", applied)
     assert applied == [grid[7], grid[10]], f"slip and correction: applied at {applied}"
@@ -530,17 +503,13 @@ async def version_wraps_after_sixteen_landings(dut):
     stream = Stream(19, contexts=[(0, num_data), (0, num_data)])
     lead_in(stream)
     stream.idle(1, valid_rate=1.0)
-    stream.last().acq_valid = True
-    stream.last().acq_incr = 1_000_000
+    stream.acquire(1_000_000)
     stream.idle(200, valid_rate=0.95)
     start = stream.next_sidx - 100
     stream.idle(1, valid_rate=0.95)
-    stream.last().plan_valid = True
-    stream.last().plan_start = start
-    stream.last().plan_pkt = 0
+    stream.plan(start, 0)
     grid = boundaries_of(start, 576, num_data)
-    while stream.next_sidx < grid[-1] + 100:
-        stream.idle(1, valid_rate=0.95)
+    stream.run_to(grid[-1] + 100, 0.95)
     stream.idle(40)
 
     # Land one correction at each window from 6 on
@@ -548,9 +517,7 @@ async def version_wraps_after_sixteen_landings(dut):
     for k in landings:
         correct(stream.cycles[cycle_of_sample(stream, grid[k]) - 20], k % 2, 0, 1_000 * k, k)
 
-    rtl_pairs = await run_stream(dut, "version wrap", stream)
-    result = check_against_model(dut, "version wrap", stream, rtl_pairs)
-    check_float(dut, "version wrap", result, rtl_pairs, set(grid))
+    rtl_pairs, result = await run_and_check(dut, "version wrap", stream, set(grid))
     versions = [version for _, _, version in result.applied]
     dut._log.info("version wrap: versions %s", versions)
     assert [sidx for sidx, _, _ in result.applied] == [grid[k] for k in landings]
@@ -631,11 +598,9 @@ async def reset_in_traffic(dut):
     stream = Stream(15, contexts=[(0, 8), (0, 8)])
     lead_in(stream)
     stream.idle(1, valid_rate=1.0)
-    stream.last().acq_valid = True
-    stream.last().acq_incr = 7_654_321
+    stream.acquire(7_654_321)
     stream.idle(200, valid_rate=1.0)
-    stream.last().plan_valid = True
-    stream.last().plan_start = stream.next_sidx - 300
+    stream.plan(stream.next_sidx - 300, 0)
     stream.idle(40, valid_rate=1.0)
     correct(stream.last(), 0, 0, 55_555, 6)
     stream.idle(300, valid_rate=1.0)
@@ -643,8 +608,7 @@ async def reset_in_traffic(dut):
     stream.idle(3, valid_rate=1.0)
     stream.reset_cycles.update(range(split, split + 3))
     stream.idle(5, valid_rate=1.0)
-    stream.last().acq_valid = True
-    stream.last().acq_incr = -3_333_333
+    stream.acquire(-3_333_333)
     stream.idle(200, valid_rate=1.0)
     stream.idle(40)
 
