@@ -177,25 +177,24 @@ class Scenario:
         return words
 
 
+def write_bins(path, tables, count):
+    """Write count tables of bins as pairs per antenna, zeros for a table the scenario lacks."""
+    with open(path, "w") as out:
+        for table_id in range(count):
+            data = tables.get(table_id, np.zeros((NUM_ANT, FFT_N, 2), dtype=np.int64))
+            for pair in range(FFT_N // 2):
+                for a in range(NUM_ANT):
+                    values = [tuple(int(v) for v in data[a][2 * pair + lane]) for lane in range(2)]
+                    out.write(f"{pack_pair(values):016x}\n")
+
+
 def write_files(directory, scenario, length):
     directory.mkdir(parents=True, exist_ok=True)
     with open(directory / "stim.hex", "w") as out:
         for word in scenario.stimulus(length):
             out.write(f"{word:032x}\n")
-    with open(directory / "symbols.hex", "w") as out:
-        for symbol_id in range(16):
-            data = scenario.symbol_data.get(symbol_id, np.zeros((NUM_ANT, FFT_N, 2), dtype=np.int64))
-            for pair in range(FFT_N // 2):
-                for a in range(NUM_ANT):
-                    values = [tuple(int(v) for v in data[a][2 * pair + lane]) for lane in range(2)]
-                    out.write(f"{pack_pair(values):016x}\n")
-    with open(directory / "channels.hex", "w") as out:
-        for channel_id in range(4):
-            data = scenario.channels.get(channel_id, np.zeros((NUM_ANT, FFT_N, 2), dtype=np.int64))
-            for pair in range(FFT_N // 2):
-                for a in range(NUM_ANT):
-                    values = [tuple(int(v) for v in data[a][2 * pair + lane]) for lane in range(2)]
-                    out.write(f"{pack_pair(values):016x}\n")
+    write_bins(directory / "symbols.hex", scenario.symbol_data, 16)
+    write_bins(directory / "channels.hex", scenario.channels, 4)
     with open(directory / "ctx.hex", "w") as out:
         for ant_mask, out_scale, weight_scale in scenario.contexts:
             out.write(f"{(ant_mask << 16) | (out_scale << 8) | weight_scale:08x}\n")
