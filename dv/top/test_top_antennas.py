@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 
 import top_packets as tp
-from top_checks import (BUILD_MASK, configure, model_tables, reset_alone, reset_in_traffic, run_and_check,
+from top_checks import (BUILD_MASK, configure, model_tables, reset_alone_then_mid_packet, run_and_check,
                         run_with_commit_after_trigger)
 from top_env import NUM_ANT, REGS, Runner, check_assertions, start
 
@@ -151,18 +151,5 @@ async def reset_mid_packet(dut):
     """Reset alone and while a packet of three antennas streams out, then a clean packet."""
     require_antennas()
     tables = model_tables()
-    config = masked_config(0b1011, num_data=3)
-    first = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/reset4", packet=1, tail=1000))
-    apb = await start(dut)
-    await configure(dut, apb, tables, config)
-    await reset_alone(dut, apb, "idle reset")
-    await configure(dut, apb, tables, config)
-    runner = Runner(dut, "reset")
-    await reset_in_traffic(dut, apb, runner, tp.stimulus(first, BUILD_MASK), first.shape[1] // 2, "reset")
-
-    # Configure again and receive a fresh packet from sample 0
-    second = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/reset4", packet=2, tail=300))
-    expected = tp.expected_single(second, tables, config)
-    await configure(dut, apb, tables, config)
-    await run_and_check(dut, apb, runner, second, expected, "after reset")
+    await reset_alone_then_mid_packet(dut, tables, masked_config(0b1011, num_data=3), "top/reset4")
     await check_assertions(dut)

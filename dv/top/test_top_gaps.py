@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 
 import top_packets as tp
-from top_checks import (BUILD_MASK, configure, model_tables, reset_alone, reset_in_traffic, run_and_check)
+from top_checks import BUILD_MASK, configure, model_tables, reset_alone_then_mid_packet, run_and_check
 from top_env import NUM_ANT, Runner, check_assertions, start
 
 LEAD = 300
@@ -195,19 +195,7 @@ async def reset_mid_packet(dut):
     """Reset alone and while a packet with input gaps streams out, then a clean packet."""
     tables = model_tables()
     config = tp.settings(NUM_ANT, num_data=3)
-    first = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/reset-gaps", packet=1, tail=1000))
     bounds = sections(config)
-    apb = await start(dut)
-    await configure(dut, apb, tables, config)
-    await reset_alone(dut, apb, "idle reset")
-    await configure(dut, apb, tables, config)
-    runner = Runner(dut, "reset")
-    stimulus = tp.gapped(first, BUILD_MASK, [(bounds["ls2"], 40), (bounds["data"] + 100, 200)], 608)
-    await reset_in_traffic(dut, apb, runner, stimulus, len(stimulus[0]), "reset")
-
-    # Configure again and receive a fresh packet from sample 0
-    second = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/reset-gaps", packet=2, tail=TAIL))
-    expected = tp.expected_single(second, tables, config)
-    await configure(dut, apb, tables, config)
-    await run_and_check(dut, apb, runner, second, expected, "after reset")
+    gaps = [(bounds["ls2"], 40), (bounds["data"] + 100, 200)]
+    await reset_alone_then_mid_packet(dut, tables, config, "top/reset-gaps", gaps, 608)
     await check_assertions(dut)

@@ -9,9 +9,10 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 
 import top_packets as tp
 from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, reset, start, unpack_lanes
-from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, STATE_RUN, STATE_SEARCH, check_strobes, configure,
-                         fail_on_beats, model_tables, packets_entered, quiet, reset_alone, reset_in_traffic,
-                         run_and_check, run_with_commit_after_trigger, setting_words, strobe_rises, wait_beats)
+from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, STATE_RUN, STATE_SEARCH, check_strobes,
+                         collect_beats, configure, fail_on_beats, model_tables, packets_entered,
+                         reset_alone_then_mid_packet, run_and_check, run_with_commit_after_trigger, setting_words,
+                         strobe_rises, wait_beats)
 
 
 # Longest stall without a drop from any start, from the interface's stall bound table
@@ -142,11 +143,7 @@ async def long_stall_drops_packet(dut):
     kept = 2 * 192
     want = [dict(beat) for beat in expected.beats[:kept]] + expected.beats[first_beats:]
     want[kept - 1]["early_end"] = True
-    await wait_beats(dut, len(want), cycles + DRAIN_MARGIN, "drop")
-    await quiet(dut, "drop")
-    beats = runner.beats(run_id)
-    fail_on_beats(beats, want, "drop")
-    assert len(beats) == len(want), f"drop: {len(beats)} beats, expected {len(want)}"
+    await collect_beats(dut, runner, run_id, want, cycles, "drop")
 
     # Check the drop report and the interrupt
     status = await apb.read_ok(REGS.REG_STATUS)
@@ -344,11 +341,7 @@ async def enable_cleared_mid_packet(dut):
                                   tables, config)
     await apb.write_ok(REGS.REG_CTRL, REGS.CTRL_ENABLE)
     run_id = await runner.run(tp.stimulus(second, BUILD_MASK))
-    await wait_beats(dut, len(expected.beats), second.shape[1] // 2 + DRAIN_MARGIN, "after disable")
-    await quiet(dut, "after disable")
-    beats = runner.beats(run_id)
-    fail_on_beats(beats, expected.beats, "after disable")
-    assert len(beats) == len(expected.beats), f"after disable: {len(beats)} beats, model {len(expected.beats)}"
+    await collect_beats(dut, runner, run_id, expected.beats, second.shape[1] // 2, "after disable")
     await check_assertions(dut)
 
 
@@ -356,20 +349,7 @@ async def enable_cleared_mid_packet(dut):
 async def reset_mid_packet(dut):
     """Reset alone and while a packet streams out: registers and tables clear, the next packet is clean."""
     tables = model_tables()
-    config = tp.settings(NUM_ANT, num_data=3)
-    first = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/reset", packet=1, tail=1000))
-    apb = await start(dut)
-    await configure(dut, apb, tables, config)
-    await reset_alone(dut, apb, "idle reset")
-    await configure(dut, apb, tables, config)
-    runner = Runner(dut, "reset")
-    await reset_in_traffic(dut, apb, runner, tp.stimulus(first, BUILD_MASK), first.shape[1] // 2, "reset")
-
-    # Configure again and receive a fresh packet from sample 0
-    second = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/reset", packet=2, tail=300))
-    expected = tp.expected_single(second, tables, config)
-    await configure(dut, apb, tables, config)
-    await run_and_check(dut, apb, runner, second, expected, "after reset")
+    await reset_alone_then_mid_packet(dut, tables, tp.settings(NUM_ANT, num_data=3), "top/reset")
     await check_assertions(dut)
 
 

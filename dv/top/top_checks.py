@@ -172,6 +172,16 @@ async def check_results(apb, expected, what, drops=0, mismatches=0):
     assert not wrong, f"{what}: {len(wrong)} results differ: " + "; ".join(wrong)
 
 
+async def collect_beats(dut, runner, run_id, want, cycles, what):
+    """Wait for the wanted beats after a run of cycles, check that no more follow and compare them."""
+    await wait_beats(dut, len(want), cycles + DRAIN_MARGIN, what)
+    await quiet(dut, what)
+    beats = runner.beats(run_id)
+    fail_on_beats(beats, want, what)
+    assert len(beats) == len(want), f"{what}: {len(beats)} beats, model {len(want)}"
+    return beats
+
+
 async def run_and_check(dut, apb, runner, samples, expected, what, gaps=None, ready=None, seed=0, stimulus=None,
                         mismatches=0):
     """Stream a capture, wait for every expected beat and compare beats, strobes and results.
@@ -183,11 +193,7 @@ async def run_and_check(dut, apb, runner, samples, expected, what, gaps=None, re
     pattern = tp.random_ready(ready_cycles, np.random.default_rng(seed)) if ready_cycles else None
     run_id = await runner.run((valid, pairs), pattern)
     dut._log.info(f"{what}: model expects {len(expected.beats)} beats from {len(expected.packets)} packets")
-    await wait_beats(dut, len(expected.beats), len(valid) + DRAIN_MARGIN, what)
-    await quiet(dut, what)
-    beats = runner.beats(run_id)
-    fail_on_beats(beats, expected.beats, what)
-    assert len(beats) == len(expected.beats), f"{what}: {len(beats)} beats, model {len(expected.beats)}"
+    beats = await collect_beats(dut, runner, run_id, expected.beats, len(valid), what)
     entered = packets_entered(expected, samples.shape[1])
     check_strobes(runner.events(run_id), expected.detections,
                   expected.false_triggers + expected.sync_failures + entered, what)
@@ -215,11 +221,7 @@ async def run_with_commit_after_trigger(dut, tables, samples, expected, first, s
     await commit(apb, second)
     dut._log.info(f"{what}: second packet's settings committed after the first trigger")
 
-    await wait_beats(dut, len(expected.beats), len(valid) + DRAIN_MARGIN, what)
-    await quiet(dut, what)
-    beats = runner.beats(run_id)
-    fail_on_beats(beats, expected.beats, what)
-    assert len(beats) == len(expected.beats), f"{what}: {len(beats)} beats, model {len(expected.beats)}"
+    beats = await collect_beats(dut, runner, run_id, expected.beats, len(valid), what)
     firsts = [b.index for b in beats if b.pkt_first]
     lasts = [b.index for b in beats if b.pkt_last]
     assert firsts == first_marks and (last_marks is None or lasts == last_marks), (
@@ -280,3 +282,21 @@ async def reset_in_traffic(dut, apb, runner, stimulus, total_cycles, what, min_b
     events = [e for e in runner.events(run_id) if e[0] > release_cycle] + runner.events(idle_run)
     assert not events, f"{what}: strobes after reset (cycle {release_cycle}) with the receiver disabled: {events}"
     dut._log.info(f"{what}: reset at cycle {reset_cycle} after {len(before)} beats, nothing left after it")
+
+
+async def reset_alone_then_mid_packet(dut, tables, config, capture, gaps=(), seed=0):
+    """Reset alone and while a packet streams out, then receive a fresh packet and compare it with the model."""
+    first = tp.even(tp.packet_capture(tables, NUM_ANT, config, capture, packet=1, tail=1000))
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    await reset_alone(dut, apb, "idle reset")
+    await configure(dut, apb, tables, config)
+    runner = Runner(dut, "reset")
+    stimulus = tp.gapped(first, BUILD_MASK, gaps, seed) if gaps else tp.stimulus(first, BUILD_MASK)
+    await reset_in_traffic(dut, apb, runner, stimulus, len(stimulus[0]), "reset")
+
+    # Configure again and receive a fresh packet from sample 0
+    second = tp.even(tp.packet_capture(tables, NUM_ANT, config, capture, packet=2, tail=300))
+    expected = tp.expected_single(second, tables, config)
+    await configure(dut, apb, tables, config)
+    await run_and_check(dut, apb, runner, second, expected, "after reset")
