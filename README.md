@@ -81,26 +81,6 @@ The test command that CI runs is
 which runs `make lint` (Verilator `-Wall` and slang on both builds, waivers in
 `rtl/lint_waivers.vlt` with their reasons), `make elab` (the synthesis tool's
 design checks on both builds: no latch, loop, undriven or multiply driven
-net), `make test` (unit tests, the reference model's own tests and the
-top-level tests) and `make mutants` (the deliberate one-line faults of
-`dv/mutants/table.csv`), and prints one closing count. Tests that fail on the
-design as it stands are listed in `dv/known_failures.txt` and below, and are
-counted apart. `make synth` synthesizes both builds at the slow corner and
-prints the worst slack of every unit; it runs outside CI.
-
-The commands of the simulator, synthesis, router and equivalence checker are
-in `tools/`, described in `tools/README.rst`. `.ci/run` installs the Python
-packages of `dv/requirements.txt`.
-
-## Building and testing
-
-The test command that CI runs is
-
-    make ci
-
-which runs `make lint` (Verilator `-Wall` and slang on both builds, waivers in
-`rtl/lint_waivers.vlt` with their reasons), `make elab` (the synthesis tool's
-design checks on both builds: no latch, loop, undriven or multiply driven
 net), `make test` (unit tests, the reference model's own tests, and the
 top-level register, packet, antenna, gap, target-subset and random-state
 tests on both builds), `make formal` (the SymbiYosys proofs of
