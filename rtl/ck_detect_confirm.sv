@@ -58,6 +58,7 @@ module ck_detect_confirm
   // Correlator sums per antenna, sample, half and component
   logic signed [PART_A_W-1:0] part_a_q[NUM_ANT][2][2][2][GROUPS_A];
   logic signed [PART_B_W-1:0] part_b_q[NUM_ANT][2][2][2][GROUPS_B];
+  logic signed [DET_CORR_W-1:0] corr_sum[NUM_ANT][2][2][2];
   logic signed [DET_CORR_W-1:0] corr_q[F_DELAY+1][NUM_ANT][2][2][2];
 
   // Normalization and squares
@@ -232,18 +233,20 @@ module ck_detect_confirm
                   + PART_B_W'(part_a_q[a][j][h][c][4*g+3])
                   + $signed(PART_B_W'(negatives_q[h][c][g]));
             end
-            corr_q[0][a][j][h][c] <= DET_CORR_W'(part_b_q[a][j][h][c][0])
-                + DET_CORR_W'(part_b_q[a][j][h][c][1])
-                + DET_CORR_W'(part_b_q[a][j][h][c][2])
-                + DET_CORR_W'(part_b_q[a][j][h][c][3]);
           end
+
+          assign corr_sum[a][j][h][c] = DET_CORR_W'(part_b_q[a][j][h][c][0])
+              + DET_CORR_W'(part_b_q[a][j][h][c][1])
+              + DET_CORR_W'(part_b_q[a][j][h][c][2])
+              + DET_CORR_W'(part_b_q[a][j][h][c][3]);
         end
       end
     end
   end
 
-  // Hold the correlations until the window energy arrives
+  // Register the correlations and hold them until the window energy arrives
   always_ff @(posedge clk) begin
+    corr_q[0] <= corr_sum;
     for (int unsigned i = 1; i <= F_DELAY; i++) begin
       corr_q[i] <= corr_q[i-1];
     end
