@@ -18,12 +18,12 @@ module ck_framer
     input logic              dec_pkt,
     input logic [SIDX_W-1:0] dec_start_sidx,
 
-    input  logic                       slip_valid,
-    input  slip_req_t                  slip_req,
-    input  logic      [SYM_CNT_W:0]    slip_win,
-    output logic                       slip_ack,
-    output slip_req_t                  slip_ack_req,
-    output logic      [SYM_CNT_W:0]    slip_ack_win,
+    input  logic                    slip_valid,
+    input  slip_req_t               slip_req,
+    input  logic      [SYM_CNT_W:0] slip_win,
+    output logic                    slip_ack,
+    output slip_req_t               slip_ack_req,
+    output logic      [SYM_CNT_W:0] slip_ack_win,
 
     input  logic           [     PIDX_W-1:0]            buf_wr_next_pidx,
     output logic                                        buf_rd_en,
@@ -85,7 +85,7 @@ module ck_framer
   logic                                            reading_q;
   logic           [ READ_CNT_W-1:0]                read_count_q;
   logic           [     PIDX_W-1:0]                read_pidx_q;
-  (* keep *) logic [PIDX_W-1:0] read_addr_q;
+  (* keep *)logic           [     PIDX_W-1:0]                read_addr_q;
   logic                                            read_odd_q;
   logic                                            rd_valid_q;
   logic                                            rd_first_q;
@@ -97,7 +97,7 @@ module ck_framer
 
   // Select the head record
   assign head_base = rec_start_q[head_q][SIDX_W-1:1];
-  assign head_odd = rec_start_q[head_q][0];
+  assign head_odd  = rec_start_q[head_q][0];
 
   // Check that each record's next window has its last pair written
   // A due slip moves the start only at the end of this cycle, so check the last pair of the
@@ -145,11 +145,11 @@ module ck_framer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_active_q <= '0;
-      rec_start_q  <= '0;
-      rec_count_q  <= '0;
-      rec_left_q   <= '0;
-      rec_slip_q   <= '0;
-      rec_pend_q   <= '0;
+      rec_start_q <= '0;
+      rec_count_q <= '0;
+      rec_left_q <= '0;
+      rec_slip_q <= '0;
+      rec_pend_q <= '0;
       rec_pend_late_q <= '0;
       rec_pend_win_q <= '0;
     end else begin
