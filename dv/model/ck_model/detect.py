@@ -24,7 +24,7 @@ class DetectSettings:
     plateau_hold: int = 32
     acc_len: int = 512
     confirm_frac: int = 64
-    fall_timeout: int = 2048
+    fall_timeout: int = 1152
 
 
 def bitlen(values):

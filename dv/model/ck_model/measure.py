@@ -20,6 +20,7 @@ REASON_STAGES = {timing.REASON_LATE: "window", timing.REASON_NO_PATH: "ls1_peak"
 
 # Register reset values of the settings below
 RESET_CONFIRM_FRAC = 20
+RESET_FALL_TIMEOUT = 1152
 RESET_NC = 60
 RESET_BACKOFF = 1
 RESET_TOL = 16
@@ -55,6 +56,7 @@ def config_from(args, num_data, cp_long=0):
     longest = period - args.nc - 2 * args.tol
     config.timing.search_len = min(RESET_SEARCH_LEN, longest) if args.search_len is None else args.search_len
     config.detect.confirm_frac = args.confirm_frac
+    config.detect.fall_timeout = RESET_FALL_TIMEOUT
     config.chest.smooth_en = 1
     if args.smooth_widest is None:
         config.chest.smooth_taps = reset_taps()

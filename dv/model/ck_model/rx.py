@@ -213,7 +213,8 @@ def acquire(masked, tables, config, metrics, search=0):
         return events, None, None, None
 
     # Derotate from the acquisition origin
-    first = 2 * acquisition_origin(acq.acc_end)
+    origin = acquisition_origin(acq.acc_end)
+    first = 2 * origin
     rotated, _ = derotate.derotate(masked, first, acq.incr)
 
     # Decide the fine timing
@@ -222,7 +223,7 @@ def acquire(masked, tables, config, metrics, search=0):
     theta_s = acq.fall + settings.search_offset
     late = opening_late(acq.fall, hold, theta_s)
     try:
-        decision = timing.fine_timing(rotated, tables.long_coef, acq.fall, settings, late=late)
+        decision = timing.fine_timing(rotated, tables.long_coef, acq.fall, settings, late=late, origin=origin)
     except ValueError:
         return events, None, None, None
     m_s = ((decision.theta1 + period + settings.tol) >> 1) + max(1, settings.nc) // 2 + 256

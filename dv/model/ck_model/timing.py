@@ -8,6 +8,7 @@ from .air import coef_value
 from .fixed import as_int
 
 SIDX_MOD = 1 << 16
+PIDX_W = 15
 
 REASON_OK = 0
 REASON_LATE = 1
@@ -99,13 +100,25 @@ def energy_metric(lam, nc):
     return cumulative[nc:] - cumulative[:-nc]
 
 
-def fine_timing(samples, long_coef, fall, settings, late=False):
+def start_before_origin(start, origin):
+    """LATE when the pair of the LS1 window start lies before the acquisition origin pair.
+
+    floor(start / 2) - origin is read as a signed 15-bit number, so either
+    argument may be an absolute number or its index.
+    """
+    half = 1 << (PIDX_W - 1)
+    return ((start >> 1) - origin + half) % (1 << PIDX_W) - half < 0
+
+
+def fine_timing(samples, long_coef, fall, settings, late=False, origin=None):
     """Run both searches on derotated samples of every antenna.
 
     samples has one row per antenna indexed by absolute sample number, and
     fall is the absolute sample number of the plateau fall. Positions in the
     result are absolute sample numbers; their 16-bit indices are the values
-    modulo 2^16.
+    modulo 2^16. late is the opening-deadline verdict, and origin, when
+    given, is the derotator's acquisition origin pair, which the window start
+    must not precede.
     """
     period = settings.period
     nc = max(1, settings.nc)
@@ -141,8 +154,13 @@ def fine_timing(samples, long_coef, fall, settings, late=False):
     low = theta1 + period - tol - theta_s
     theta2 = theta1 + period - tol + int(np.argmax(energy[low:low + 2 * tol + 1]))
 
+    # Place the window between both maxima
+    d = theta2 - theta1 - period
+    estimate = theta1 + (d >> 1)
+    start = estimate - settings.backoff
+
     # Decide in order of priority
-    if late:
+    if late or (origin is not None and start_before_origin(start, origin)):
         reason = REASON_LATE
     elif lambda1 == 0 or not energy[low:low + 2 * tol + 1].any():
         reason = REASON_NO_PATH
@@ -153,8 +171,6 @@ def fine_timing(samples, long_coef, fall, settings, late=False):
     else:
         reason = REASON_OK
 
-    d = theta2 - theta1 - period
-    estimate = theta1 + (d >> 1)
-    return TimingDecision(ok=reason == REASON_OK, reason=reason, start=estimate - settings.backoff,
+    return TimingDecision(ok=reason == REASON_OK, reason=reason, start=start,
                           estimate=estimate, theta1=theta1, theta2=theta2, p1=p1,
                           lambda1=lambda1, lambda2=lambda2, polarity=polarity)

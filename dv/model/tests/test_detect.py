@@ -113,6 +113,26 @@ def test_dense_channel_acquired_at_reset_confirm():
         assert packet.ls1_start <= reset[2][1] < packet.ls1_start + 96
 
 
+def test_tone_is_abandoned_at_the_fall_timeout():
+    tables = air.make_tables()
+    assert detect.DetectSettings().fall_timeout == measure.RESET_FALL_TIMEOUT == 1152
+
+    # Hold the plateau and the confirm with a tone at -fs/16
+    n = np.arange(6000)
+    tone = channel.quantize(512.0 * np.exp(-2j * np.pi * n / 16))[None, :]
+    for timeout in (measure.RESET_FALL_TIMEOUT, 2048):
+        settings = detect.DetectSettings(confirm_frac=measure.RESET_CONFIRM_FRAC, fall_timeout=timeout)
+        result = detect.detect(tone, tables.short_coef, settings)
+        events = [(event.kind, event.sample) for event in result.events]
+        print(f"fall timeout {timeout}: {events[:4]}")
+        trigger = events[0][1]
+        assert [kind for kind, _ in events[:3]] == ["agc_freeze", "acq_valid", "false_trig"]
+        assert events[1][1] == trigger + settings.acc_len
+        assert events[2][1] == trigger + timeout
+        assert events[3] == ("agc_freeze", trigger + timeout + settings.plateau_hold)
+        assert result.acquisition is None
+
+
 def test_run_follows_arm_and_rearm():
     tables, packet, capture = packet_capture(snr_db=20.0, profile="awgn")
     samples = np.concatenate([capture.samples, capture.samples], axis=1)

@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from ck_model import air, channel, float_rx, rx
+from ck_model import air, channel, float_rx, rx, timing
 
 
 def settings(num_data):
@@ -142,6 +142,26 @@ def test_late_decision_rearms_one_bound_per_cycle():
     print(f"decision in cycle {decision_cycle}, end sample {packet.end} in cycle {rx.smp_cycle(packet.end - 1)}, "
           f"rearm in cycle {packet.rearm}")
     assert packet.rearm == max(rx.smp_cycle(packet.end - 1) + 2, decision_cycle + 3)
+
+
+def test_late_trigger_fails_sync():
+    tables, samples = single_capture(1, tail=3000)
+    outcomes = {}
+    for hold in (32, 400):
+        config = settings(1)
+        config.detect.plateau_hold = hold
+        result = rx.receive(samples, tables, config)
+        packet = result.packets[0]
+        origin = rx.acquisition_origin(packet.trigger + config.detect.acc_len)
+        theta_s = packet.fall + config.timing.search_offset
+        print(f"plateau hold {hold}: trigger {packet.trigger}, origin pair {origin}, "
+              f"window start {packet.decision.start}, reason {packet.decision.reason}")
+        assert not rx.opening_late(packet.fall, hold, theta_s)
+        outcomes[hold] = (packet.decision.reason, packet.decision.start >> 1 < origin, result.events[-1][0])
+
+    # Fail the late trigger with LATE and re-arm after the decision
+    assert outcomes[32] == (timing.REASON_OK, False, "pkt_end")
+    assert outcomes[400] == (timing.REASON_LATE, True, "sync_fail")
 
 
 def test_window_spacing_follows_the_previous_packet_period():

@@ -96,6 +96,32 @@ def test_failures_have_their_reasons():
     assert decision.reason == timing.REASON_LATE
 
 
+def test_window_start_before_the_origin_is_late():
+    assert not timing.start_before_origin(200, 100)
+    assert not timing.start_before_origin(201, 100)
+    assert timing.start_before_origin(199, 100)
+    assert timing.start_before_origin(0, 1)
+    assert not timing.start_before_origin(0, (1 << 15) - 1)
+    assert timing.start_before_origin((1 << 16) - 2, 0)
+    assert not timing.start_before_origin((1 << 16) + 400, 200)
+
+    # Fail the decision alone, never its positions
+    tables = air.make_tables()
+    settings = timing.TimingSettings()
+    packet = air.transmit(tables, 1, lead=600, tail=1400)
+    samples = channel.quantize(packet.samples)[None, :]
+    fall = packet.ls1_start + 30
+    free = timing.fine_timing(samples, tables.long_coef, fall, settings)
+    assert free.ok
+    at = timing.fine_timing(samples, tables.long_coef, fall, settings, origin=free.start >> 1)
+    after = timing.fine_timing(samples, tables.long_coef, fall, settings, origin=(free.start >> 1) + 1)
+    print(f"window start {free.start}, origin pair at {free.start >> 1} passes, one later fails")
+    assert at.ok and at.reason == timing.REASON_OK
+    assert not after.ok and after.reason == timing.REASON_LATE
+    assert (after.start, after.estimate, after.theta1, after.theta2, after.p1) == (
+        free.start, free.estimate, free.theta1, free.theta2, free.p1)
+
+
 def test_antennas_add_their_energy():
     tables = air.make_tables()
     packet = air.transmit(tables, 1, lead=600, tail=1400)
