@@ -39,6 +39,7 @@ $(eval $(call top_run,stall-past-cp128-tvalid,large,test_top_packets,stall_past_
 
 # One 30 dB 64-QAM packet of each EVM profile at the register reset settings
 $(eval $(call top_run,evm,small,test_top_evm,.))
+$(eval $(call top_run,corners,small,test_top_corners,.))
 
 # Dead, stuck and overdriven antennas, the mask and valid disagreement
 $(eval $(call top_run,dead,large,test_top_antennas,dead_antenna))
