@@ -64,3 +64,7 @@ $(eval $(call top_run,gaps-b2b,large,test_top_gaps,gaps_between))
 $(eval $(call top_run,slip-late,large,test_top_gaps,slip_late))
 $(eval $(call top_run,slip-early,large,test_top_gaps,slip_early))
 $(eval $(call top_run,gaps-reset,large,test_top_gaps,reset_mid))
+
+# Acquisition corners: a trigger late in the short section, a held tone before a packet
+$(eval $(call top_run,late-trigger,small,test_top_acquisition,late_trigger))
+$(eval $(call top_run,tone,small,test_top_acquisition,tone_then_packet))
