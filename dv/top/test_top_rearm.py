@@ -15,6 +15,9 @@ SHORT_PAIRS = 512
 S_RESUME = 46
 C_RESUME = 38
 
+# Start the next packet early enough that its plateau is already held at the packet-end resume pair
+NEXT_OVERLAP = 256
+
 # Gap offsets before the resume pair and gap lengths in cycles
 REARM_GAPS = ((44, 1), (30, 60), (12, 10), (3, 2))
 
@@ -31,10 +34,10 @@ def failed_then_packet(tables, config, seed):
 
 
 def short_then_packet(tables, config, seed):
-    """A one-symbol packet followed directly by another."""
+    """A one-symbol packet whose last NEXT_OVERLAP samples are replaced by the start of the next packet."""
     a = tp.even(tp.packet_capture(tables, NUM_ANT, config, seed, packet=1, lead=LEAD))
     b = tp.packet_capture(tables, NUM_ANT, config, seed, packet=2, lead=0, tail=TAIL)
-    return tp.even(np.concatenate([a, b], axis=1))
+    return tp.even(np.concatenate([a[:, :a.shape[1] - NEXT_OVERLAP], b], axis=1))
 
 
 def failure_resume(packet, config):
@@ -43,6 +46,11 @@ def failure_resume(packet, config):
     m_s = ((packet.decision.theta1 + config.period + settings.tol) >> 1) + max(1, settings.nc) // 2 + 256
     m_c = ((packet.decision.p1 + config.period) >> 1) + 256
     return max(m_s + S_RESUME, m_c + C_RESUME)
+
+
+def end_resume(packet, config):
+    """Resume pair after the packet's last sample, from its re-arm index and its decision."""
+    return max((packet.end - 1) // 2 + 2, failure_resume(packet, config) + config.num_data + 2)
 
 
 def gaps_before(resume):
@@ -80,15 +88,20 @@ async def sync_failure_case(dut, gapped):
 
 
 async def short_packet_case(dut, gapped):
-    """A one-symbol packet followed directly by another."""
+    """A one-symbol packet cut short by the start of the next one."""
     tables = model_tables()
     config = tp.settings(NUM_ANT, num_data=1)
     samples = short_then_packet(tables, config, "top/rearm-short")
     expected = tp.expected_single(samples, tables, config)
     received = [p for p in expected.packets if p.decision.ok]
     assert len(received) == 2 and expected.beats, f"short packet: the model received {len(received)} packets"
-    resume = received[0].rearm - 2
-    dut._log.info(f"short packet: resume pair {resume}, next trigger at sample {received[1].trigger}")
+    resume = end_resume(received[0], config)
+    hold = max(1, config.detect.plateau_hold)
+    trigger = received[1].trigger
+    dut._log.info(f"short packet: re-arm index {received[0].end}, resume pair {resume}, next trigger at sample {trigger}")
+    assert resume == received[0].rearm - 2, (
+        f"short packet: resume pair {resume}, the model re-arms with pair {received[0].rearm - 2}")
+    assert trigger == 2 * resume + hold - 1, "short packet: the next plateau is not held at the resume pair"
     gaps = gaps_before(resume) if gapped else []
     await rearm_run(dut, tables, config, samples, expected, resume, "short packet", 702, gaps)
 
@@ -107,11 +120,11 @@ async def rearm_after_sync_failure_gaps(dut):
 
 @cocotb.test()
 async def rearm_after_short_packet(dut):
-    """A one-symbol packet followed directly by another, valid always high: the model's beats."""
+    """A one-symbol packet cut short by the next one, whose trigger the resume pair places: the model's beats."""
     await short_packet_case(dut, False)
 
 
 @cocotb.test()
 async def rearm_after_short_packet_gaps(dut):
-    """The same two packets with gaps of 1 to 60 cycles before the re-arm: the model's beats."""
+    """The same two packets with gaps of 1 to 60 cycles before the packet-end re-arm: the model's beats."""
     await short_packet_case(dut, True)
