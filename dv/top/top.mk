@@ -39,6 +39,7 @@ $(eval $(call top_run,stall-past-cp128-tvalid,large,test_top_packets,stall_past_
 
 # One 30 dB 64-QAM packet of each EVM profile at the register reset settings
 $(eval $(call top_run,evm,small,test_top_evm,.))
+$(eval $(call top_run,corners,small,test_top_corners,.))
 
 # Dead, stuck and overdriven antennas, the mask and valid disagreement
 $(eval $(call top_run,dead,large,test_top_antennas,dead_antenna))
@@ -63,3 +64,7 @@ $(eval $(call top_run,gaps-b2b,large,test_top_gaps,gaps_between))
 $(eval $(call top_run,slip-late,large,test_top_gaps,slip_late))
 $(eval $(call top_run,slip-early,large,test_top_gaps,slip_early))
 $(eval $(call top_run,gaps-reset,large,test_top_gaps,reset_mid))
+
+# Acquisition corners: a trigger late in the short section, a held tone before a packet
+$(eval $(call top_run,late-trigger,small,test_top_acquisition,late_trigger))
+$(eval $(call top_run,tone,small,test_top_acquisition,tone_then_packet))
