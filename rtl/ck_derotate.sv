@@ -6,28 +6,29 @@ module ck_derotate
     parameter ck_cfg_t CFG = CK_CFG_BUILD,
     parameter type corr_t = ck_nco_corr_t
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    smp_valid,
-    input  logic            [PIDX_W-1:0]            smp_pidx,
-    input  ck_sample_pair_t                         smp_data       [CFG.num_ant],
-    input  logic                                    acq_valid,
-    input  logic signed     [ NCO_W-1:0]            acq_incr,
-    input  logic                                    plan_valid,
-    input  logic            [SIDX_W-1:0]            plan_start_sidx,
-    input  logic                                    plan_pkt,
-    input  ck_ctx_slots_t                           ctx_slots,
-    input  logic            [       1:0]            corr_valid,
-    input  corr_t                                   corr           [          2],
-    input  logic            [ SYM_CNT_W:0]          corr_win       [          2],
-    input  logic                                    slip_valid,
-    input  logic                                    slip_pkt,
-    input  logic                                    slip_late,
-    input  logic            [ SYM_CNT_W:0]          slip_win,
-    output logic                                    rot_valid,
-    output logic            [PIDX_W-1:0]            rot_pidx,
-    output ck_derot_pair_t                          rot_data       [CFG.num_ant],
-    output logic            [       1:0][VER_W-1:0] rot_ver
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     smp_valid,
+    input  logic            [ PIDX_W-1:0]            smp_pidx,
+    input  ck_sample_pair_t                          smp_data       [CFG.num_ant],
+    input  logic                                     acq_valid,
+    input  logic signed     [  NCO_W-1:0]            acq_incr,
+    input  logic                                     plan_valid,
+    input  logic            [ SIDX_W-1:0]            plan_start_sidx,
+    input  logic                                     plan_pkt,
+    input  ck_ctx_slots_t                            ctx_slots,
+    input  logic            [        1:0]            corr_valid,
+    input  corr_t                                    corr           [          2],
+    input  logic            [SYM_CNT_W:0]            corr_win       [          2],
+    input  logic                                     slip_valid,
+    input  logic                                     slip_pkt,
+    input  logic                                     slip_late,
+    input  logic            [SYM_CNT_W:0]            slip_win,
+    output logic                                     rot_valid,
+    output logic            [ PIDX_W-1:0]            rot_pidx,
+    output ck_derot_pair_t                           rot_data       [CFG.num_ant],
+    output logic            [        1:0][VER_W-1:0] rot_ver,
+    output logic            [ PIDX_W-1:0]            acq_origin
 );
 
   localparam int unsigned NUM_ANT = CFG.num_ant;
@@ -298,6 +299,8 @@ module ck_derotate
     end
   end
 
+  assign acq_origin = origin_q;
+
   // Accept corrections of the running packet
   for (genvar i = 0; i < 2; i++) begin : g_accept
     assign accept[i] = corr_valid_q[i] && grid_q != GRID_IDLE && corr_q[i].pkt == grid_pkt_q && !acq_q
@@ -452,7 +455,7 @@ module ck_derotate
     end else begin
       if (acq_q) begin
         pend_valid_q <= 1'b0;
-        pend_age_q <= '0;
+        pend_age_q   <= '0;
       end else begin
         if (hit) begin
           inc_q <= inc_next;

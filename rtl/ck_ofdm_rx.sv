@@ -88,6 +88,7 @@ module ck_ofdm_rx
   ck_derot_pair_t rot_data[NUM_ANT];
   ck_derot_pair_t [NUM_ANT-1:0] rot_data_packed;
   logic [1:0][VER_W-1:0] rot_ver;
+  logic [PIDX_W-1:0] acq_origin;
 
   // Fine timing
   logic dec_valid;
@@ -333,7 +334,8 @@ module ck_ofdm_rx
     .rot_valid      (rot_valid),
     .rot_pidx       (rot_pidx),
     .rot_data       (rot_data),
-    .rot_ver        (rot_ver)
+    .rot_ver        (rot_ver),
+    .acq_origin     (acq_origin)
   );
 
   ck_timing #(
@@ -346,6 +348,7 @@ module ck_ofdm_rx
     .long_coef     (long_coef),
     .fall_valid    (fall_valid),
     .fall_sidx     (fall_sidx),
+    .acq_origin    (acq_origin),
     .rot_valid     (rot_valid),
     .rot_pidx      (rot_pidx),
     .rot_data      (rot_data),

@@ -14,6 +14,7 @@ module ck_timing
     input  ck_long_coef_t              long_coef,
     input  logic                       fall_valid,
     input  logic          [SIDX_W-1:0] fall_sidx,
+    input  logic          [PIDX_W-1:0] acq_origin,
     input  logic                       rot_valid,
     input  logic          [PIDX_W-1:0] rot_pidx,
     input  pair_t                      rot_data      [CFG.num_ant],
@@ -136,11 +137,13 @@ module ck_timing
   logic          [             SIDX_W-1:0]                            start;
   reason_e                                                            reason;
   logic          [           FALL_LAG-1:0]                            lag_valid;
-  logic          [           FALL_LAG-1:0][PIDX_W-1:0]                lag_pidx;
+  logic          [           FALL_LAG-1:0][  PIDX_W-1:0]              lag_pidx;
   logic                                                               fall_seen;
   logic          [             PIDX_W-1:0]                            fall_pair;
   logic          [             PIDX_W-1:0]                            open_gap;
   logic                                                               late_pair;
+  logic          [             PIDX_W-1:0]                            origin_gap;
+  logic                                                               late_origin;
 
   assign searching = state != STATE_IDLE;
 
@@ -446,9 +449,16 @@ module ck_timing
     start <= estimate - SIDX_W'(backoff);
   end
 
+  // Compare the window's first pair with the acquisition origin
+  always_ff @(posedge clk) begin
+    origin_gap <= start[SIDX_W-1:1] - acq_origin;
+  end
+
+  assign late_origin = origin_gap[PIDX_W-1];
+
   // Rank the checks
   always_comb begin
-    if (late_pair) begin
+    if (late_pair || late_origin) begin
       reason = REASON_LATE;
     end else if (lambda1 == '0 || ls2_energy_value == '0) begin
       reason = REASON_NO_PATH;
@@ -547,6 +557,9 @@ module ck_timing
   logic                seen_pair;
   logic [  PIDX_W-1:0] last_pidx;
   logic [PERIOD_W-1:0] open_period;
+  logic [  PIDX_W-1:0] origin_last;
+  logic [  PIDX_W-1:0] compared_origin;
+  logic [  PIDX_W-1:0] decided_gap;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -563,6 +576,13 @@ module ck_timing
   end
 
   assign open_period = symbol_period(ctx_slots[pkt].cp_long);
+
+  // Keep the origin and the compare that the decision used
+  always_ff @(posedge clk) begin
+    origin_last <= acq_origin;
+    compared_origin <= origin_last;
+    decided_gap <= origin_gap;
+  end
 
   a_pidx_step :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -624,6 +644,11 @@ module ck_timing
   a_opening_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) state == STATE_CHECK && !late_pair |-> !late)
   else $error("ck_timing: the running sum missed lambda(theta_s) of a search that was not late");
+
+  a_origin_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid |-> decided_gap == dec_start_sidx[SIDX_W-1:1] - compared_origin)
+  else $error("ck_timing: origin compare not taken on the decision's window start");
 
   a_check_position :
   assert property (@(posedge clk) disable iff (!rst_n)

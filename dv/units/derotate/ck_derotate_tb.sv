@@ -8,7 +8,7 @@ module ck_derotate_tb;
   localparam int unsigned PAIR_W = $bits(ck_sample_pair_t);
   localparam int unsigned DATA_AT = 194;
   localparam int unsigned IN_W = DATA_AT + NUM_ANT * PAIR_W;
-  localparam int unsigned OUT_W = 4 + PIDX_W + NUM_ANT * PAIR_W + 2 * VER_W;
+  localparam int unsigned OUT_W = 4 + 2 * PIDX_W + NUM_ANT * PAIR_W + 2 * VER_W;
 
   logic clk;
   logic start;
@@ -37,6 +37,7 @@ module ck_derotate_tb;
   logic [PIDX_W-1:0] rot_pidx;
   ck_derot_pair_t rot_data[NUM_ANT];
   logic [1:0][VER_W-1:0] rot_ver;
+  logic [PIDX_W-1:0] acq_origin;
   logic [NUM_ANT*PAIR_W-1:0] rot_flat;
 
   initial begin
@@ -78,7 +79,7 @@ module ck_derotate_tb;
     assign rot_flat[a*PAIR_W+:PAIR_W] = rot_data[a];
   end
 
-  assign result = {rot_ver, rot_flat, rot_pidx, 3'b000, rot_valid};
+  assign result = {acq_origin, rot_ver, rot_flat, rot_pidx, 3'b000, rot_valid};
 
   ck_derotate #(
       .CFG(CFG)
@@ -104,7 +105,8 @@ module ck_derotate_tb;
       .rot_valid      (rot_valid),
       .rot_pidx       (rot_pidx),
       .rot_data       (rot_data),
-      .rot_ver        (rot_ver)
+      .rot_ver        (rot_ver),
+      .acq_origin     (acq_origin)
   );
 
   ck_unit_port #(

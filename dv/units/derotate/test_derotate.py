@@ -122,7 +122,8 @@ def unpack_output(lines):
                 data[a, j] = complex(signed(field, 12), signed(field >> 12, 12))
         ver_field = word >> (base + NUM_ANT * PAIR_W)
         ver = (ver_field & 0xF, (ver_field >> VER_W) & 0xF)
-        pairs.append((cycle - RESET_CYCLES, pidx, data, ver))
+        origin = (ver_field >> (2 * VER_W)) & 0x7FFF
+        pairs.append((cycle - RESET_CYCLES, pidx, data, ver, origin))
     return pairs
 
 
@@ -145,16 +146,23 @@ def check_against_model(dut, name, stream, rtl_pairs):
     expected = derotate.control_output(result)
     assert len(rtl_pairs) == len(result.pairs), (
         f"{name}: {len(rtl_pairs)} pairs out, {len(result.pairs)} expected")
+    origins = 0
     for index, (got, pair, data) in enumerate(zip(rtl_pairs, result.pairs, expected)):
-        cycle, pidx, rtl_data, ver = got
+        cycle, pidx, rtl_data, ver, origin = got
         assert cycle == pair.cycle + derotate.LATENCY, (
             f"{name}: pair {pidx} left in cycle {cycle}, expected {pair.cycle + derotate.LATENCY}")
         assert pidx == pair.pidx, f"{name}: pair {index} has index {pidx}, expected {pair.pidx}"
         assert ver == pair.ver, f"{name}: pair {pidx} version {ver}, expected {pair.ver}"
         assert np.array_equal(rtl_data, data), (
             f"{name}: pair {pidx} data {rtl_data.tolist()}, expected {data.tolist()}")
-    dut._log.info("%s: %d pairs bit-exact, %d boundaries applied", name, len(rtl_pairs),
-                  len(result.applied))
+
+        # Check the reported origin where an acquisition's first pair leaves
+        if pair.first:
+            want = result.segments[pair.segment].origin
+            assert origin == want, f"{name}: acquisition origin {origin} at pair {pidx}, expected {want}"
+            origins += 1
+    dut._log.info("%s: %d pairs bit-exact, %d boundaries applied, %d origins reported", name,
+                  len(rtl_pairs), len(result.applied), origins)
     return result
 
 
@@ -354,7 +362,7 @@ async def stale_corrections_are_discarded(dut):
     assert len(result.applied) == 1, f"stale: applied at {result.applied}, expected only the last one"
     assert result.applied[0][0] == last_grid[6], "stale: the valid correction landed off its window"
     assert result.applied[0][1] == (2_222_222 - 12_345) % NCO_MOD, "stale: wrong increment applied"
-    assert all(max(ver) <= 1 for _, _, _, ver in rtl_pairs), "version moved without a valid correction"
+    assert all(max(ver) <= 1 for _, _, _, ver, _ in rtl_pairs), "version moved without a valid correction"
 
 
 @cocotb.test()
@@ -617,7 +625,7 @@ async def input_gaps_change_no_value(dut):
         result = check_against_model(dut, name, stream, rtl_pairs)
         assert len(result.applied) == 2, f"{name}: applied at {result.applied}, expected two"
         assert len(result.slips) == 1, f"{name}: slip not taken"
-        outputs.append({pidx: (data, ver) for _, pidx, data, ver in rtl_pairs})
+        outputs.append({pidx: (data, ver) for _, pidx, data, ver, _ in rtl_pairs})
     differ = [pidx for pidx in outputs[0] if pidx >= 300
               and (not np.array_equal(outputs[0][pidx][0], outputs[1][pidx][0])
                    or outputs[0][pidx][1] != outputs[1][pidx][1])]

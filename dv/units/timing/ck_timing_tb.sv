@@ -9,9 +9,11 @@ module ck_timing_tb;
   localparam int unsigned ENTRY_W = 1 + NUM_ANT * PAIR_W;
   localparam int unsigned MAX_ENTRIES = 524288;
   localparam int unsigned MAX_CASES = 256;
-  localparam int unsigned CASE_WORDS = 23;
+  localparam int unsigned CASE_WORDS = 24;
   localparam int unsigned DRAIN_CYCLES = 80;
   localparam int unsigned RESET_CYCLES = 3;
+  localparam int unsigned ORIGIN_DELAY = 64;
+  localparam logic [PIDX_W-1:0] ORIGIN_FLIP = PIDX_W'(1) << (PIDX_W - 2);
 
   // Words of one case in the case table
   typedef enum int unsigned {
@@ -37,7 +39,8 @@ module ck_timing_tb;
     W_ESTIMATE,
     W_THETA1,
     W_THETA2,
-    W_P1
+    W_P1,
+    W_ORIGIN
   } word_e;
 
   logic                         clk;
@@ -47,6 +50,7 @@ module ck_timing_tb;
   ck_long_coef_t                long_coef;
   logic                         fall_valid;
   logic           [ SIDX_W-1:0] fall_sidx;
+  logic           [ PIDX_W-1:0] acq_origin;
   logic                         rot_valid;
   logic           [ PIDX_W-1:0] rot_pidx;
   ck_derot_pair_t               rot_data        [                   NUM_ANT];
@@ -164,6 +168,13 @@ module ck_timing_tb;
       end
       fall_valid   = e == int'(word(index, W_FALL)) || e == int'(word(index, W_FALL2));
       search_abort = e == int'(word(index, W_ABORT));
+
+      // Show a stale origin until well after the fall, as the derotator does when its
+      // acquisition strobe comes after the fall
+      acq_origin   = PIDX_W'(word(index, W_ORIGIN));
+      if (e < int'(word(index, W_FALL)) + ORIGIN_DELAY) begin
+        acq_origin = acq_origin ^ ORIGIN_FLIP;
+      end
       if (e >= int'(word(index, W_RESET)) && e < int'(word(index, W_RESET)) + RESET_CYCLES) begin
         rst_n = 1'b0;
       end else begin
@@ -225,6 +236,7 @@ module ck_timing_tb;
     rot_valid = 1'b0;
     rot_pidx = '0;
     fall_valid = 1'b0;
+    acq_origin = '0;
     search_abort = 1'b0;
     dec_tick = 0;
     dec_ok_seen = 1'b0;
@@ -264,6 +276,7 @@ module ck_timing_tb;
       .long_coef     (long_coef),
       .fall_valid    (fall_valid),
       .fall_sidx     (fall_sidx),
+      .acq_origin    (acq_origin),
       .rot_valid     (rot_valid),
       .rot_pidx      (rot_pidx),
       .rot_data      (rot_data),

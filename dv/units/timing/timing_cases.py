@@ -14,13 +14,15 @@ from ck_model.rx import opening_late
 from ck_model.seeds import named_rng
 from ck_model.timing import REASON_LATE, REASON_NO_PATH, REASON_OK, REASON_POLARITY, REASON_WEAK
 
-CASE_WORDS = 23
+CASE_WORDS = 24
 RESET_CYCLES = 3
 NEVER = 0xFFFF
 FALL_DELAY = 16
 DETECTOR_DELAY = 64
 CORR_PAIRS = air.FFT_N // 2
 FALL_LAG = 9
+PIDX_MOD = 1 << 15
+ORIGIN_PAIRS_BEFORE_FALL = 128
 REASON_NAMES = ["ok", "late", "no path", "polarity", "weak"]
 LATENCY_ENERGY = 32
 LATENCY_CHECK = 24
@@ -51,6 +53,8 @@ class Case:
     reopen_shift: int = 0
     reset_after: int = None
     fall_late: int = None
+    origin_before: int = None
+    start_pair_at: int = None
     expect: object = REASON_OK
     exact_first: bool = False
     isi_free: bool = False
@@ -85,6 +89,16 @@ CASES = [
     Case("fall_after_deadline", nc=8, fall_late=1, expect=REASON_LATE),
     Case("fall_at_deadline_with_gaps", nc=8, fall_late=0, gap_rate=0.3),
     Case("fall_after_deadline_with_gaps", nc=8, fall_late=1, gap_rate=0.3, expect=REASON_LATE),
+    Case("window_one_pair_before_origin", nc=8, origin_before=-1, expect=REASON_LATE),
+    Case("window_one_pair_before_origin_odd", nc=8, backoff=9, origin_before=-1, expect=REASON_LATE),
+    Case("window_at_origin", nc=8, origin_before=0),
+    Case("window_at_origin_odd", nc=8, backoff=9, origin_before=0),
+    Case("window_before_origin_with_gaps", nc=8, gap_rate=0.3, origin_before=-1, expect=REASON_LATE),
+    Case("origin_behind_pair_wrap", nc=8, origin_before=1, start_pair_at=0),
+    Case("origin_past_pair_wrap", nc=8, origin_before=-1, start_pair_at=PIDX_MOD - 1,
+         expect=REASON_LATE),
+    Case("origin_half_range_behind", nc=8, origin_before=PIDX_MOD // 2 - 1),
+    Case("origin_half_range_ahead", nc=8, origin_before=PIDX_MOD // 2, expect=REASON_LATE),
 ]
 
 LARGE_ONLY = [
@@ -114,9 +128,10 @@ def metrics(capture, long_coef):
     return fr_re, fr_im, timing.path_metric(rounded)
 
 
-def decide(capture, settings, fall_index, base_sidx, late):
+def decide(capture, settings, fall_index, base_sidx, late, origin):
     """The model's decision with its positions as 16-bit sample indices of the unit."""
-    decision = timing.fine_timing(capture, TABLES.long_coef, fall_index, settings, late=late)
+    decision = timing.fine_timing(capture, TABLES.long_coef, fall_index, settings, late=late,
+                                  origin=origin)
     for name in ("start", "estimate", "theta1", "theta2", "p1"):
         setattr(decision, name, (base_sidx + getattr(decision, name)) & 0xFFFF)
     return decision
@@ -213,7 +228,6 @@ def build_case(case, num_ant, first_entry):
 
     # Place the plateau fall just after the short section
     fall_index = packet.ls1_start + FALL_DELAY
-    base_sidx = 2 * case.pidx_base
     theta_s = fall_index + settings.search_offset
     fall_entry = pair_entries[(fall_index + DETECTOR_DELAY) // 2] + FALL_LAG
     if case.fall_late is not None:
@@ -234,7 +248,17 @@ def build_case(case, num_ant, first_entry):
 
     # Decide a late opening by the pair that completed the fall, as one sample with a hold of one
     late = opening_late(2 * completing_pair(pair_entries, opening), 1, theta_s)
-    expected = decide(capture, settings, fall2_index, base_sidx, late)
+
+    # Place the origin well before the window, or a given number of pairs before the window start
+    pidx_base = case.pidx_base
+    origin = (fall_index >> 1) - ORIGIN_PAIRS_BEFORE_FALL
+    if case.origin_before is not None:
+        start = timing.fine_timing(capture, TABLES.long_coef, fall2_index, settings, late=late).start
+        origin = (start >> 1) - case.origin_before
+        if case.start_pair_at is not None:
+            pidx_base = (case.start_pair_at - (start >> 1)) % PIDX_MOD
+    base_sidx = 2 * pidx_base
+    expected = decide(capture, settings, fall2_index, base_sidx, late, origin)
     decisions = int(case.expect is not None or case.profile)
 
     # Find the pairs that complete the last S and the check path
@@ -248,16 +272,18 @@ def build_case(case, num_ant, first_entry):
     latency_tick = max(pair_entries[pair_energy] + LATENCY_ENERGY,
                        pair_entries[pair_check] + LATENCY_CHECK)
 
-    table = [first_entry, len(words), case.pidx_base & 0x7FFF, fall_entry, fall2_entry,
+    table = [first_entry, len(words), pidx_base & 0x7FFF, fall_entry, fall2_entry,
              abort_entry, reset_entry, (base_sidx + fall_index) & 0xFFFF,
              (case.pkt << 1) | int(settings.cp_long), settings.nc, settings.backoff,
              settings.search_offset & 0xFFF, settings.search_len, settings.tol, settings.ls2_peak_frac,
              (base_sidx + fall2_index) & 0xFFFF,
              decisions, (int(expected.ok) << 3) | expected.reason, expected.start, expected.estimate,
-             expected.theta1, expected.theta2, expected.p1]
+             expected.theta1, expected.theta2, expected.p1, (pidx_base + origin) % PIDX_MOD]
     assert len(table) == CASE_WORDS
     info = {
         "case": asdict(case),
+        "pidx_base": pidx_base,
+        "late_opening": late,
         "expected": fields_of(expected),
         "first_path": (base_sidx + packet.ls1_body + first_delay) & 0xFFFF,
         "spread": spread,
@@ -335,11 +361,11 @@ def read_trace(path, fields):
     return traces
 
 
-def check_trace(case, num_ant, rows, energy_rows, first, last, clean_from):
+def check_trace(case, pidx_base, num_ant, rows, energy_rows, first, last, clean_from):
     """Compare every traced lambda, antenna 0 correlation and searched S with the model."""
     _, capture = make_capture(Case(**{**case, "paths": [tuple(p) for p in case["paths"]]}), num_ant)
     fr_re, fr_im, lam = metrics(capture, TABLES.long_coef)
-    base = 2 * case["pidx_base"]
+    base = 2 * pidx_base
     nc = case["nc"]
 
     # Compare S over both searches, lambda before the first position never entering
@@ -427,8 +453,9 @@ def check(out_dir):
                                     f"{first}")
             # Compare the path metric position by position
             # Leave out S where the search opened late or was dropped
-            searched = info["decisions"] == 1 and case["expect"] != REASON_LATE
-            compared, problem = check_trace(case, expected["num_ant"], traces.get(index, []),
+            searched = info["decisions"] == 1 and not info["late_opening"]
+            compared, problem = check_trace(case, info["pidx_base"], expected["num_ant"],
+                                            traces.get(index, []),
                                             energy_traces.get(index, []),
                                             info["theta_s"] if searched else None,
                                             info["search_last"], info["clean_from"])
