@@ -105,11 +105,11 @@ decides a result counts samples, not clock cycles. The derotator turns the
 packet from the pair that lies a fixed number of pairs after the end of the
 detector's accumulation, an NCO correction or a window slip takes effect a
 fixed number of windows after the window it was measured on, and fine timing
-decides a late opening by comparing pair indices. The arithmetic
-specification gives each rule exactly in the sections on the derotator, fine
-timing and the framer. The same samples therefore give the same output
-whatever the pattern of gaps, and only the cycles in which the output
-appears change.
+decides a late opening and a window that starts before the derotator's origin
+by comparing pair indices. The arithmetic specification gives each rule
+exactly in the sections on the derotator, fine timing and the framer. The
+same samples therefore give the same output whatever the pattern of gaps, and
+only the cycles in which the output appears change.
 
 Because a correction measured on LS2 (window 1) lands at window 7, the first
 data symbol that the channel estimator's frequency correction reaches is data
@@ -259,8 +259,9 @@ Errors
    * - Plateau not held, confirm below threshold, or no plateau fall in time
      - ``agc_release``, the detector re-arms at once
      - false-trigger counter
-   * - LS1 peak missing, polarity wrong, or too little power one period after
-       the LS1 peak
+   * - Search opened late, LS1 window starting before the derotator's
+       origin, LS1 peak missing, polarity wrong, or too little power one
+       period after the LS1 peak
      - ``agc_release``, the held samples are discarded, re-arm
      - sticky ``SYNC_FAIL``, sync-failure counter
    * - A beat finds the symbol buffer full

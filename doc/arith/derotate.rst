@@ -57,6 +57,9 @@ Ports
    * - ``rot_ver[1:0]``
      - out
      - Correction version (``VER_W`` bits) of sample 0 and sample 1.
+   * - ``acq_origin``
+     - out
+     - Origin pair ``o`` of the last acquisition (15 bits), for fine timing.
 
 Window numbers count the windows of a packet from 0: window 0 is LS1,
 window 1 is LS2 and window ``2 + i`` is data symbol ``i``. At the top level
@@ -98,6 +101,10 @@ the cycle after ``acq_valid``. With gaps it comes later, and the pairs taken
 between ``acq_valid`` and pair ``o`` continue with the previous phase,
 increment and version. The origin depends only on the sample index of the
 accumulation end, so the gaps do not move it.
+
+``acq_origin`` presents ``o`` from two cycles after ``acq_valid`` until the
+next acquisition, and is 0 after reset. Fine timing fails a decision whose
+LS1 window starts before pair ``o``.
 
 Rotation
 --------

@@ -159,7 +159,9 @@ The checks, in this order of priority, give the reason code of the decision.
    * - 1
      - ``LATE``
      - The pair that completes the plateau fall lies after pair
-       floor(theta_s / 2) + 256 (see the section on the opening deadline).
+       floor(theta_s / 2) + 256 (see the section on the opening deadline),
+       or the LS1 window starts before the acquisition origin (see the
+       section on the window start and the origin).
    * - 2
      - ``NO_PATH``
      - lambda1 is 0, or S is 0 at every position of the LS2 window.
@@ -258,6 +260,10 @@ Ports
      - in
      - logic, 16 bits
      - Plateau fall from the detector. Opens the search.
+   * - ``acq_origin``
+     - in
+     - 15 bits
+     - Acquisition origin pair of the packet, from the derotator.
    * - ``rot_valid``, ``rot_pidx``
      - in
      - logic, 15 bits
@@ -291,9 +297,9 @@ Ports
      - 16 bits each
      - Timing estimate, the two S maxima and the strongest path.
 
-``search_abort``, ``dec_reason`` and ``dec_p1`` are additions to the unit list
-of the microarchitecture. The outputs hold their values until the next
-``dec_valid`` and are 0 after reset.
+``search_abort``, ``acq_origin``, ``dec_reason`` and ``dec_p1`` are additions
+to the unit list of the microarchitecture. The outputs hold their values until
+the next ``dec_valid`` and are 0 after reset.
 
 Latency
 -------
@@ -343,3 +349,23 @@ after pair ``q`` enters. An assertion checks that the sum then sees
 lambda(theta_s). The opening is never late when ``plateau_hold`` minus
 ``search_offset`` is at most 512, which holds for every hold when the offset
 is -257 or more.
+
+Window start and the origin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The derotator turns the packet with its new increment from the acquisition
+origin pair ``o`` on, and the pairs before ``o`` keep the previous increment
+(see the derotator's section on the acquisition origin). A trigger late in
+the short section can place ``o`` after the first sample of the LS1 window.
+Let ``w`` be the window start that the decision reports on
+``dec_start_sidx``. The decision has reason ``LATE`` when
+floor(w / 2) - o, taken as a signed 15-bit number, is below zero. A window
+that starts on either sample of pair ``o`` passes. The check shares the
+priority of the opening deadline, and like it compares pair indices, so input
+gaps never change it.
+
+The unit takes ``acq_origin`` two cycles before it strobes ``dec_valid``, so
+the origin must be there by the end of the searches. At the top level the
+derotator presents it two cycles after ``acq_valid``, which comes at most 22
+cycles after ``fall_valid``. A search that opened in time decides only after
+lambda(p1 + P) is complete, at least 288 pairs after the pair of the fall.
