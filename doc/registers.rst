@@ -111,7 +111,7 @@ Map
      - ``DET1``
      - RW
      - Live. Bits 10:0 ``ACC_LEN`` (reset 512), bits 27:16 ``FALL_TIMEOUT``
-       (reset 2048).
+       (reset 1152).
    * - 0x100
      - ``RES_COARSE``
      - RO

@@ -413,7 +413,7 @@ module ck_regs
       det_q.plateau_hold <= 8'd32;
       det_q.confirm_frac <= 8'd20;
       det_q.acc_len <= 11'd512;
-      det_q.fall_timeout <= 12'd2048;
+      det_q.fall_timeout <= 12'd1152;
     end else begin
       if (enable_request && pilots_ok_q) begin
         enable_q <= 1'b1;

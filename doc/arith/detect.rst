@@ -158,9 +158,42 @@ Rayleigh) the largest ratio that an accumulation saw at 30 dB was as low as
 21/256 in 5,000 packets, and it was below 40/256 in more than a quarter of them.
 The reset ``confirm_frac`` is therefore 20. A tone gives a constant ratio that
 stays below 24/256 at every frequency with the model's short sequence, and
-the reset threshold passes tones at about 1.6% of all frequencies. Such a tone holds the plateau, so it is abandoned
-at the fall timeout instead of at the end of the accumulation. White noise
-does not hold the plateau and never reaches the confirm.
+the reset threshold passes tones at about 1.6% of all frequencies. Such a
+tone holds the plateau, so it is abandoned at the fall timeout instead of at
+the end of the accumulation. White noise does not hold the plateau and never
+reaches the confirm.
+
+Fall timeout
+~~~~~~~~~~~~
+
+The reset ``fall_timeout`` is 1,152 samples, the 1,024-sample short section
+plus 128. It bounds the time that a tone holds the detector and never cuts
+off a real packet. Let the first path's short section begin at sample
+``s0``, and let every other path arrive at most ``d`` samples later, where a
+delay spread under 48 samples gives ``d`` at most 47. A lag product
+``x(m) conj(x(m-64))`` carries the repetition only when both of its samples
+hold the short section, which is for ``m`` from ``s0 + 64`` to
+``s0 + 1023 + d``. ``P(n)`` sums the products from ``n - 63`` to ``n``, so
+every plateau sample of a packet lies between ``s0 + 64`` and
+``s0 + 1086 + d``. The trigger ``t`` comes ``hold - 1`` samples after the
+first sample of its plateau run, and the fall run is complete at most
+``hold`` samples after the last plateau sample. The sample that completes
+the fall therefore lies at most ``1023 + d`` samples after ``t``, which is
+1,070 samples, for every ``plateau_hold`` and ``acc_len``. The bound assumes
+that samples without the repetition fail the plateau test. At the reset
+``plateau_frac`` of 128, white noise passes it with a probability near
+e^-32 per sample.
+
+A tone that passes the confirm still holds the detector for 1,152 samples
+after its trigger, and the search resumes at the next sample. A packet whose
+short section starts in that time is lost when fewer than
+``hold + len`` of its plateau samples remain after the search resumes. At
+10 dB the last plateau sample of a packet lies near ``s0 + 1057`` (between
+``s0 + 1036`` and ``s0 + 1078`` in the model), so with the reset
+``plateau_hold`` of 32 and ``acc_len`` of 512 a packet whose first path
+arrives up to about 640 samples after the tone's trigger is lost. A tone
+that lasts triggers again after each timeout, and no packet is received
+while it lasts.
 
 Control
 -------
