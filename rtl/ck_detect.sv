@@ -244,7 +244,7 @@ module ck_detect
     end
   end
 
-  assign arm_now = arm_pipe_q[CTRL_STAGE-1];
+  assign arm_now   = arm_pipe_q[CTRL_STAGE-1];
   assign rearm_now = rearm_pipe_q[CTRL_STAGE-1];
 
   // Hold the resume pair of the oldest rearm in flight
@@ -271,7 +271,7 @@ module ck_detect
   end
 
   // Raise zero hold and length to one
-  assign hold_setting = par_q.plateau_hold == '0 ? RUN_W'(1) : par_q.plateau_hold;
+  assign hold_setting   = par_q.plateau_hold == '0 ? RUN_W'(1) : par_q.plateau_hold;
   assign length_setting = par_q.acc_len == '0 ? SINCE_W'(1) : SINCE_W'(par_q.acc_len);
 
   // Run the control over both samples of the pair
