@@ -9,5 +9,5 @@ rtl/ck_detect_plateau.sv
 rtl/ck_detect_confirm.sv
 rtl/ck_detect_ctrl.sv
 rtl/ck_detect.sv
-dv/units/derotate/ck_unit_port.sv
+dv/lib/ck_unit_port.sv
 dv/units/detect/ck_detect_tb.sv
