@@ -2,9 +2,9 @@
 
 MEASURE_PY = PYTHONPATH=dv/model $(PYTHON)
 
-.PHONY: measure measure-timing measure-frequency measure-evm measure-sampling
+.PHONY: measure measure-timing measure-frequency measure-evm measure-sampling measure-detect-fall
 
-measure: measure-timing measure-frequency measure-evm measure-sampling
+measure: measure-timing measure-frequency measure-evm measure-sampling measure-detect-fall
 
 measure-timing:
 	$(MEASURE_PY) dv/model/measure_timing.py
@@ -17,3 +17,7 @@ measure-evm:
 
 measure-sampling:
 	$(MEASURE_PY) dv/model/measure_sampling.py
+
+# Longest distance from a real packet's trigger to its completed fall
+measure-detect-fall:
+	$(MEASURE_PY) dv/model/measure_fall.py
