@@ -76,12 +76,13 @@ Derotator (``ck_derotate``)
    correction (``corr_valid[1:0]`` with ``ck_nco_corr_t``, port 0 from the
    channel estimator, port 1 from the pilot tracker) changes the increment
    from the start of the sixth window after the window it was measured on,
-   and bumps the version.
+   and bumps the version. ``acq_origin`` shows the origin pair to fine timing.
 
 Fine timing (``ck_timing``)
    Consumes the ``rot_*`` stream. ``fall_valid`` and ``fall_sidx`` from the
    detector open the LS1 search, and ``search_abort`` from the sequencer
-   closes it. Emits ``dec_valid`` with ``dec_ok``, ``dec_reason``,
+   closes it. A window that would start before the derotator's
+   ``acq_origin`` fails as late. Emits ``dec_valid`` with ``dec_ok``, ``dec_reason``,
    ``dec_start_sidx`` (first sample of the LS1 FFT window), ``dec_theta1``,
    ``dec_theta2`` and ``dec_estimate`` for status.
 
