@@ -95,7 +95,9 @@ The input has no backpressure. A cycle is a sample cycle when the receiver is
 enabled and ``ant_valid`` is high for every antenna in the active antenna
 mask. When the valids of the active antennas disagree, the cycle is not a
 sample cycle, the valid-mismatch counter counts it and the sticky
-``VALID_MISMATCH`` status bit is set. Only sample cycles advance the detector,
+``VALID_MISMATCH`` status bit is set. Disagreement is counted only while the
+receiver is enabled, so neither the counter nor ``VALID_MISMATCH`` moves while
+``ENABLE`` is clear. Only sample cycles advance the detector,
 the derotator's phase and the alignment buffer's write side. Everything from
 the framer on is paced by the framer, so a packet drains completely even when
 the input stops after its last sample.
@@ -122,7 +124,8 @@ samples is saturated.
 
 An antenna that is cleared in the active mask is removed from every sum
 (detection, timing energy, channel estimation and combining). Its samples are
-replaced by zero at the input.
+replaced by zero at the input, ahead of the saturation test, so its saturation
+counter does not count while the antenna is cleared in the active mask.
 
 Air interface
 -------------
@@ -312,5 +315,8 @@ Requests that meet
    * - A slip request and the issue of a window
      - The slip moves the sixth window after the window it was measured on,
        whichever window is being issued.
+   * - A slip request and the abort that clearing ``ENABLE`` causes
+     - The slip is discarded. The abort deactivates the packet records in
+       that cycle, no ``slip_ack`` is given and no window moves.
    * - A table write while enabled
      - Refused with ``pslverr``; the table is unchanged.
