@@ -746,3 +746,51 @@ async def test_random_packets(dut):
     bits = [window["tag"][0] for window in actual.windows if window["tag"][1] == framer.KIND_LS1]
     assert bits == [number % 2 for number in range(len(plans))], f"random packets: packet bits {bits}"
     log(f"random packets: {len(plans)} packets, {len(actual.slip_ack)} slips accepted")
+
+
+@cocotb.test()
+async def test_slip_with_abort(dut):
+    """A slip request in the cycle of seq_abort is discarded: no acknowledgement, no window moves."""
+    await start_clock(dut)
+    length = 13500
+    start, cp_long, num_data = 1800, 0, 12
+    second = start + 5000
+    third = packet_end(second, cp_long, num_data) + SHORT_SECTION + 200
+    base = single_packet(length, start, cp_long, num_data, continuous(length))
+    plan = framer.Model(version_of_pair).run(base.inputs)
+    issue = plan.issue_cycles
+    failures = []
+    for late in (False, True):
+        name = f"{'late' if late else 'early'} slip in the abort cycle"
+
+        # Clear enable after window 4, request a slip of window 9 while seq_abort is high
+        clear = issue[4] + 40
+        builder = single_packet(length, start, cp_long, num_data, continuous(length))
+        builder.fill(clear, clear + 5, enable=0)
+        builder.slip(clear + 1, 0, late, 9)
+
+        # Receive one packet on each bit afterwards, with no slip of their own
+        builder.packet(second)
+        builder.packet(third)
+        log(f"{name}: enable cleared in cycle {clear}, slip in cycle {clear + 1}")
+        try:
+            expected, actual = await run_scenario(dut, name, builder)
+            assert clear + 1 in expected.strobes["seq_abort"], f"{name}: the model has no abort in cycle {clear + 1}"
+            assert not expected.slip_ack, f"{name}: the model acknowledged {expected.slip_ack}"
+            assert actual.strobes["seq_abort"][:1] == [clear + 1], (
+                f"{name}: seq_abort at {actual.strobes['seq_abort']}, expected cycle {clear + 1}")
+            assert not actual.slip_ack, f"{name}: slip acknowledged {actual.slip_ack}"
+            aborted = [w for w in actual.windows if w["first"] < clear + 300]
+            assert len(aborted) == 5, f"{name}: {len(aborted)} windows of the aborted packet, expected 5"
+            assert not any(w["tag"][4] for w in actual.windows), f"{name}: a window carries the slip flag"
+            check_packet_windows(name, actual, second, cp_long, num_data, pkt=1)
+            later = [w for w in actual.windows if w["first"] > clear + 300 and w["tag"][0] == 0]
+            assert len(later) == num_data + 2, f"{name}: {len(later)} windows of the packet after the abort"
+            for k, window in enumerate(later):
+                first = decode_sample(window["data"][0][0])[0]
+                want = (third + k * framer.period(cp_long)) % framer.SIDX_MOD
+                assert first == want, f"{name}: window {k} of the last packet starts at {first}, expected {want}"
+            log(f"{name}: discarded, {len(actual.windows)} windows on the unmoved grid")
+        except AssertionError as error:
+            failures.append(str(error))
+    assert not failures, "; ".join(failures)
