@@ -26,6 +26,8 @@ KIND_DATA = 2
 USED_HALF = 200
 CORR_DELAY = 4
 SLIP_DELAY = 2
+LANDING_WINDOWS = 6
+CHEST_LANDING = 5
 SYMBOL_GAP = 90
 RESULT_LATENCY = 55
 CORR_AFTER_TRK = 4
@@ -112,8 +114,11 @@ class Monitor:
 class Plant:
     """True channel of one packet and the corrections the receiver applied."""
 
-    def __init__(self, rng, phase0, freq, chest_delta, chest_start, timing0, drift, cp_long):
+    def __init__(self, rng, phase0, freq, chest_delta, chest_start, timing0, drift, cp_long,
+                 corr_delay=CORR_DELAY, slip_delay=SLIP_DELAY):
         self.rng = rng
+        self.corr_delay = corr_delay
+        self.slip_delay = slip_delay
         self.phase0 = phase0
         self.freq = freq
         self.period = 640 if cp_long else 576
@@ -259,11 +264,11 @@ async def run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings, 
         if got_corr is not None:
             if tag["nco_ver"] != len(plant.corrections) % 16:
                 failures.append(f"{where}: correction from a symbol without the previous one")
-            plant.corrections.append((got_corr, m + CORR_DELAY))
+            plant.corrections.append((got_corr, m + plant.corr_delay))
         if got_slip is not None:
             if any(start > m for _, start in plant.slips):
                 failures.append(f"{where}: slip requested while one is in flight")
-            plant.slips.append((got_slip, m + SLIP_DELAY))
+            plant.slips.append((got_slip, m + plant.slip_delay))
         records.append(
             {
                 "m": m,
@@ -302,9 +307,10 @@ async def run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings, 
     await FallingEdge(dut.clk)
     dut.chest_corr_valid.value = 0
 
+    nearest = min(plant.corr_delay, plant.slip_delay)
     for m in range(num_symbols):
-        if not await catch_up(m - min(CORR_DELAY, SLIP_DELAY), 400):
-            failures.append(f"symbol {m - min(CORR_DELAY, SLIP_DELAY)}: no tracker result")
+        if not await catch_up(m - nearest, 400):
+            failures.append(f"symbol {m - nearest}: no tracker result")
             break
         tag = {
             "pkt": pkt,
@@ -413,18 +419,19 @@ async def phase_drift(dut):
 
 @cocotb.test()
 async def nco_loop(dut):
-    """The channel estimator's correction and the tracker's own corrections
-    reach the symbols four symbols late; corrections come only from symbols
-    that carry the previous one, and the residual frequency is removed. The
-    pilots of each symbol follow the previous symbol's closely, so results
-    are still being formed when the next pilots arrive."""
+    """The channel estimator's correction lands at data symbol 5 (window 7)
+    and each of the tracker's own corrections six windows after the symbol it
+    was measured on; corrections come only from symbols that carry the
+    previous one, and the residual frequency is removed. The pilots of each
+    symbol follow the previous symbol's closely, so results are still being
+    formed when the next pilots arrive."""
     rng = random.Random(SEED + 2)
     monitor, bins, qpsk, estimates = await setup(dut, rng, cp_long=1, nco_en=1)
     period = 640
     chest_delta = int(round(0.011 * 2**32 / period))
     plant = Plant(
         rng, phase0=0.05, freq=chest_delta * period / 2**32 + 0.004, chest_delta=chest_delta,
-        chest_start=3, timing0=0.0, drift=0.0, cp_long=1,
+        chest_start=CHEST_LANDING, timing0=0.0, drift=0.0, cp_long=1, corr_delay=LANDING_WINDOWS,
     )
     settings = (DEFAULT_GAINS, 1, 0, 1, 0xF, chest_delta)
     records, failures = await run_packet(
@@ -436,12 +443,12 @@ async def nco_loop(dut):
     log(f"nco: {len(corrections)} corrections")
     if len(corrections) < 2:
         failures.append(f"only {len(corrections)} corrections issued")
-    for r in records[:3]:
+    for r in records[:CHEST_LANDING]:
         if r["correction"] is not None:
             failures.append(f"symbol {r['m']}: correction before the estimator's one arrived")
 
     # Expect a positive delta for a residual that advances the phase, since the plant subtracts it
-    first = records[3]["correction"]
+    first = records[CHEST_LANDING]["correction"]
     if first is None:
         failures.append("no correction from the first symbol that carries the estimator's one")
     elif first <= 0:
