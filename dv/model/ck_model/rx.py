@@ -136,10 +136,21 @@ class RxResult:
 
 @dataclass
 class FramerState:
-    """Issue cycle and packet period of the latest window of any packet, and the accepted slip cycles."""
+    """Issue cycle and packet period of the latest window of any packet, and the cycles that hold an issue.
+
+    An accepted slip or a passing decision holds the issue of any window in
+    the next cycle, whichever packet it belongs to.
+    """
     last_issue: int = None
     last_period: int = None
     slip_cycles: set = field(default_factory=set)
+    decision_cycles: set = field(default_factory=set)
+
+    def held(self):
+        return self.slip_cycles | self.decision_cycles
+
+    def copy(self):
+        return FramerState(self.last_issue, self.last_period, set(self.slip_cycles), set(self.decision_cycles))
 
 
 def saturated_pairs(samples, ant_mask):
@@ -260,6 +271,7 @@ def receive_packets(samples, tables, configs, ready=None, enable=None):
     prepared = {}
     framer = FramerState()
     search = 0
+    previous = None
 
     while True:
         config = configs[min(len(result.packets), len(configs) - 1)]
@@ -281,9 +293,17 @@ def receive_packets(samples, tables, configs, ready=None, enable=None):
             search = 2 * (decision_cycle + 1 - INPUT_LATENCY)
             continue
 
+        # Hold the previous packet's windows that were due in the cycle after this decision
+        framer.decision_cycles.add(decision_cycle)
+        if previous is not None and framer.last_issue is not None and framer.last_issue > decision_cycle:
+            _rerun_previous(result, previous, decision_cycle, norm, framer)
+
         # Run it and re-arm once its last sample has entered
+        state = framer.copy()
+        beats_from = len(result.beats)
         _run_packet(masked, tables, config, norm, packet, first, decision_cycle, framer)
         result.beats.extend(packet.beats)
+        previous = (len(result.packets) - 1, masked, tables, config, first, decision_cycle, state, beats_from)
         packet.end, packet.rearm = packet_end(packet, config, decision_cycle)
         if packet.end > count:
             break
@@ -291,6 +311,28 @@ def receive_packets(samples, tables, configs, ready=None, enable=None):
         search = 2 * (packet.rearm - INPUT_LATENCY)
 
     return _deliver(result, ready, enable)
+
+
+def _rerun_previous(result, previous, decision_cycle, norm, framer):
+    """Issue the previous packet's windows again with a later packet's decision holding them.
+
+    The hold delays issues only, so the packet's end and re-arm must stay
+    as they were.
+    """
+    number, masked, tables, config, first, own_decision, state, beats_from = previous
+    old = result.packets[number]
+    packet = PacketResult(trigger=old.trigger, fall=old.fall, angle=old.angle, incr=old.incr,
+                          decision=old.decision)
+    state.decision_cycles.add(decision_cycle)
+    _run_packet(masked, tables, config, norm, packet, first, own_decision, state)
+    packet.end, packet.rearm = packet_end(packet, config, own_decision)
+    if (packet.end, packet.rearm) != (old.end, old.rearm):
+        raise AssertionError(f"a decision in cycle {decision_cycle} moved the previous packet's end")
+    result.packets[number] = packet
+    result.beats[beats_from:beats_from + len(old.beats)] = packet.beats
+    framer.last_issue = state.last_issue
+    framer.last_period = state.last_period
+    framer.slip_cycles = state.slip_cycles
 
 
 def _low_cycles(pattern):
@@ -395,7 +437,7 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, fr
         # Issue once the last pair is present, spaced from the previous window and not after a slip
         write_cycle = rot_cycle(framing.window_last_pair(start))
         issue = framing.earliest_issue(decision_cycle, write_cycle, framer.last_issue, framer.last_period,
-                                       framer.slip_cycles)
+                                       framer.held())
         if start + fft.FFT_N > samples.shape[1]:
             break
         framer.last_issue = issue

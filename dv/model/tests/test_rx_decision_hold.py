@@ -1,0 +1,97 @@
+"""Transaction-level receiver: a later packet's decision holds the previous packet's windows."""
+
+import pytest
+
+from ck_model import air, channel, framer, rx
+
+NUM_DATA = 12
+PPM = 300.0
+
+
+@pytest.fixture(scope="module")
+def capture():
+    tables = air.make_tables()
+    config = rx.RxConfig(cp_long=0, num_data=NUM_DATA)
+    config.ant_mask = 1
+    sent = air.transmit(tables, NUM_DATA, cp=64, seed="model/decision-hold", lead=300, tail=300)
+    samples = channel.receive(sent, num_ant=1, profile="awgn", snr_db=30.0, offset_hz=1.0e6, ppm=PPM,
+                              seed="model/decision-hold").samples
+    samples = samples[:, :samples.shape[1] // 2 * 2]
+    alone = rx.receive(samples, tables, config)
+    packet = alone.packets[0]
+    assert packet.decision.ok and len(packet.windows) == NUM_DATA + 2, "the capture's packet is not received"
+    assert packet.slips, "the capture's packet has no slip"
+    return tables, config, samples, alone
+
+
+def receive_with_second_decision(monkeypatch, tables, config, samples, decision_cycle):
+    """Receive the capture's packet, then the same packet again as a second one decided in decision_cycle."""
+    real = rx.acquire
+    calls = []
+
+    def acquire(masked, tables, config, metrics, search=0):
+        calls.append(search)
+        if len(calls) > 2:
+            return [], None, None, None
+        events, packet, first, cycle = real(masked, tables, config, metrics, 0)
+        if len(calls) == 2:
+            packet = rx.PacketResult(trigger=packet.trigger, fall=packet.fall, angle=packet.angle,
+                                     incr=packet.incr, decision=packet.decision)
+            cycle = decision_cycle
+        return events, packet, first, cycle
+
+    monkeypatch.setattr(rx, "acquire", acquire)
+    return rx.receive(samples, tables, config)
+
+
+def cycle_level_issues(result, first_decision, second_decision, config):
+    """Issue cycles of both packets from the cycle-level framer stage fed the same events."""
+    start = result.packets[0].decision.start % framer.SIDX_MOD
+    slips = [(cycle, 0, late, target) for cycle, late, target in result.packets[0].slips]
+    slips += [(cycle, 1, late, target) for cycle, late, target in result.packets[1].slips]
+    last = max([w.issue for p in result.packets for w in p.windows] + [c for c, *_ in slips]) + 4
+    inputs = [framer.Inputs() for _ in range(last)]
+    for pair in range(last - rx.rot_cycle(0)):
+        item = inputs[rx.rot_cycle(pair)]
+        item.rot_valid, item.rot_pidx = 1, pair % framer.PIDX_MOD
+    for cycle in (first_decision, second_decision):
+        inputs[cycle].dec_valid, inputs[cycle].dec_ok, inputs[cycle].dec_start = 1, 1, start
+    for cycle, pkt, late, target in slips:
+        item = inputs[cycle]
+        assert not item.slip_valid, f"two slips in cycle {cycle}"
+        item.slip_valid, item.slip_pkt, item.slip_late = 1, pkt, int(late)
+        item.slip_win = (target - framer.SLIP_DISTANCE) % framer.WIN_MOD
+    slots = [framer.Context(cp_long=config.cp_long, num_data=config.num_data)] * 2
+    stage = framer.Framer(lambda pidx: (0, 0))
+    out = framer.Result()
+    for cycle, item in enumerate(inputs):
+        cur_pkt = int(cycle >= second_decision)
+        stage.step(cycle, item, cur_pkt, slots, False, out)()
+    return out.issue_cycles
+
+
+@pytest.mark.parametrize("where", ["before_issue", "after_slip"])
+def test_second_decision_holds_previous_windows(monkeypatch, capture, where):
+    tables, config, samples, alone = capture
+    packet = alone.packets[0]
+    issues = [w.issue for w in packet.windows]
+    first_decision = issues[0] - framer.ISSUE_AFTER_DECISION
+    if where == "before_issue":
+        second = issues[-3] - 1
+    else:
+        second = packet.slips[0][0] + 1
+    print(f"decision of the second packet in cycle {second}, first packet issued at {issues}")
+
+    result = receive_with_second_decision(monkeypatch, tables, config, samples, second)
+    assert len(result.packets) == 2 and all(len(p.windows) == NUM_DATA + 2 for p in result.packets)
+    got = [w.issue for p in result.packets for w in p.windows]
+    want = cycle_level_issues(result, first_decision, second, config)
+    assert got == want, f"transaction-level issues {got}, cycle-level {want}"
+
+    # The hold must have moved the window that was due in the cycle after the decision
+    held = [w.issue for w in result.packets[0].windows]
+    if second + 1 in issues:
+        assert second + 1 not in held and held[issues.index(second + 1)] == second + 2
+    else:
+        assert held == issues
+    assert (result.packets[0].end, result.packets[0].rearm) == (packet.end, packet.rearm)
