@@ -20,10 +20,9 @@ Alignment buffer
 ----------------
 
 The buffer holds, for every antenna, the last ``ALIGN_DEPTH`` = 1,024 sample
-pairs (2,048 samples) of the derotated stream. The worst-case decision latency
-is about 1,536 samples (CP 128, Nc 64, back-off 128, tolerance 64 and the
-correlator pipeline). The buffer is rounded up to 1,024 pairs so that the RAM
-address is the low 10 bits of the pair index and no modulo arithmetic is
+pairs (2,048 samples) of the derotated stream. The capacity check below
+derives how much of it a packet needs. The depth is a power of two so that the
+RAM address is the low 10 bits of the pair index and no modulo arithmetic is
 needed.
 
 Each antenna has a ``ck_ram_1r1w`` of 1,024 words holding one
@@ -52,9 +51,37 @@ Capacity check
    While the framer issues a packet, the distance between the write side and
    the next window does not grow, because a window leaves at most once every
    ``P / 2`` cycles while the input delivers at most ``P`` samples in that
-   time (see the issue rule below). The capacity therefore needs to cover only
-   the distance at the decision, about 1,536 samples, plus one sample for
-   every early slip.
+   time (see the issue rule below). The distance is therefore largest when the
+   LS1 window is first read. After that it grows by one sample with every
+   early slip, and by one pair whenever an accepted slip holds a window that
+   was due in the next cycle, because that issue and every later one leave a
+   cycle later. Input gaps only shorten it.
+
+   The decision comes 24 cycles after pair ``m_C = floor((p1 + P) / 2) +
+   256`` enters or 32 cycles after ``m_S``, whichever is later (see the
+   latency of fine timing), and the LS1 window is issued two cycles after the
+   decision and read from the cycle after its issue. Without input gaps the
+   pair written while pair ``s_0 >> 1`` is read is ``m_C + 27``, with ``s_0 =
+   theta1 + floor(d / 2) - backoff``. The distance is largest when ``p1`` lies
+   far after ``theta1`` and the back-off is large. The commit check allows
+   ``p1 - theta1`` up to ``search_len - 1 = P - Nc - 2 tol - 1`` and
+   ``Nc + backoff`` up to ``CP + 1``. With Nc 1 the energy metric equals the
+   path metric, so ``theta1`` and ``p1`` are the same position. The worst
+   accepted case is therefore CP 128, Nc 2, back-off 127, tolerance 0 and
+   search length 638, with ``theta1`` at the first position of the search and
+   ``p1`` at its last. The LS1 window then starts at ``theta1 - 127`` and the
+   distance at its first read is 985 pairs for either parity of ``theta1``.
+   The bound through ``m_S`` is never larger, at most 724 pairs (Nc 1,
+   back-off 128, tolerance 64 and ``d = -64``).
+
+   The remaining 38 pairs absorb 76 early slips of one packet, or 77 when the
+   LS1 window starts at an odd sample. If every early slip also holds an
+   issue, each costs one and a half pairs and only 25 fit. At a sampling
+   offset ``r`` a packet at CP 128 slips about once every ``1 / (640 r)``
+   symbols, but at most once every six windows. The longest packet (1,023
+   data symbols) at 40 ppm slips about 26 times. It exceeds 76 early slips
+   above about 116 ppm, and a packet of 460 data symbols does so above about
+   260 ppm. The assertion then fails.
 
 Framer
 ------
