@@ -63,3 +63,7 @@ $(eval $(call top_run,gaps-b2b,large,test_top_gaps,gaps_between))
 $(eval $(call top_run,slip-late,large,test_top_gaps,slip_late))
 $(eval $(call top_run,slip-early,large,test_top_gaps,slip_early))
 $(eval $(call top_run,gaps-reset,large,test_top_gaps,reset_mid))
+
+# Saturation of masked antennas and valid disagreement while disabled
+$(eval $(call top_run,inputs-masked,large,test_top_inputs_rules,saturation_masked))
+$(eval $(call top_run,inputs-disabled,large,test_top_inputs_rules,valid_mismatch_only))
