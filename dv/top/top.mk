@@ -67,3 +67,14 @@ $(eval $(call top_run,gaps-reset,large,test_top_gaps,reset_mid))
 # Saturation of masked antennas and valid disagreement while disabled
 $(eval $(call top_run,inputs-masked,large,test_top_inputs_rules,saturation_masked))
 $(eval $(call top_run,inputs-disabled,large,test_top_inputs_rules,valid_mismatch_only))
+
+# Alignment buffer capacity at the worst accepted timing settings: three early slips in CI, then all 76
+# that the buffer absorbs, a 462-symbol packet that runs for about 30 minutes outside CI
+CAPACITY_RUN = $(SIM_RUN) $(TOP_small) --test-module test_top_capacity --env COCOTB_TEST_FILTER=capacity_worst_case
+test-top-capacity-small:
+	$(CAPACITY_RUN) --name top_capacity_small --env CK_CAPACITY_SLIPS=3 --plusarg top_dir=$(abspath $(BUILD))/sim/top_capacity_small
+TESTS += test-top-capacity-small
+
+.PHONY: test-top-capacity-full-small
+test-top-capacity-full-small:
+	$(CAPACITY_RUN) --name top_capacity_full_small --env CK_CAPACITY_SLIPS=76 --plusarg top_dir=$(abspath $(BUILD))/sim/top_capacity_full_small
