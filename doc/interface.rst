@@ -97,10 +97,10 @@ mask. When the valids of the active antennas disagree, the cycle is not a
 sample cycle, the valid-mismatch counter counts it and the sticky
 ``VALID_MISMATCH`` status bit is set. Disagreement is counted only while the
 receiver is enabled, so neither the counter nor ``VALID_MISMATCH`` moves while
-``ENABLE`` is clear. Only sample cycles advance the detector,
-the derotator's phase and the alignment buffer's write side. Everything from
-the framer on is paced by the framer, so a packet drains completely even when
-the input stops after its last sample.
+``ENABLE`` is clear. Only sample cycles advance the detector, the derotator's
+phase and the alignment buffer's write side. Everything from the framer on is
+paced by the framer, so a packet drains completely even when the input stops
+after its last sample.
 
 Gaps in the input stretch time and change no output value. Every rule that
 decides a result counts samples, not clock cycles. The derotator turns the

@@ -214,9 +214,8 @@ Abort
    ``seq_abort`` in cycle ``t`` deactivates both records and clears their slip
    flags. No window is issued in cycle ``t`` or later. A slip request in cycle
    ``t`` is discarded, so it gets no ``slip_ack`` in cycle ``t + 1`` and moves
-   no window of any packet. A window already issued
-   completes its 256 cycles and its ``pkt_done``, so the FFT always receives
-   whole windows.
+   no window of any packet. A window already issued completes its 256 cycles
+   and its ``pkt_done``, so the FFT always receives whole windows.
 
 Packet sequencer
 ----------------
