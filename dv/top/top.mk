@@ -4,12 +4,18 @@ TOP_MACROS := $(if $(wildcard dv/lib/macros.f),-f dv/lib/macros.f)
 TOP_small := -f rtl/ck_ofdm_rx_small.f $(TOP_MACROS) $(TOP_TB) --env CK_NUM_ANT=1
 TOP_large := -f rtl/ck_ofdm_rx_large.f $(TOP_MACROS) $(TOP_TB) --env CK_NUM_ANT=4
 
-# Define test-top-NAME-BUILD running the tests of one module that match a filter
+# Define test-top-NAME-BUILD running the tests of one module that match a filter, listed in
+# TESTS or in the list named by the fifth argument
 define top_run
 test-top-$(1)-$(2):
 	$$(SIM_RUN) --name top_$(subst -,_,$(1))_$(2) $$(TOP_$(2)) --test-module $(3) --env 'COCOTB_TEST_FILTER=$(4)' --plusarg top_dir=$$(abspath $$(BUILD))/sim/top_$(subst -,_,$(1))_$(2)
-TESTS += test-top-$(1)-$(2)
+$(if $(5),$(5),TESTS) += test-top-$(1)-$(2)
 endef
+
+# The four-antenna repeats of the one-antenna build's drop, disable, reset, stall, gap and slip
+# tests take about an hour of CPU together, so they run in make test-top-large-repeats outside CI.
+# CI runs the four-antenna tests of what that build adds: combining, the antenna inputs and mask.
+TOP_LARGE_REPEATS :=
 
 # Register tests
 $(eval $(call top_run,regs,small,test_top_regs,.))
@@ -22,20 +28,20 @@ $(eval $(call top_run,rearm,small,test_top_rearm,.))
 $(eval $(call top_run,stall,small,test_top_packets,stated_bound_cp64))
 $(eval $(call top_run,stall-cp128,small,test_top_packets,stated_bound_cp128))
 
-# Split on the large build, which simulates at half the speed, to keep each run near two minutes
+# Split on the large build, which simulates at half the speed, to keep each run near three minutes
 $(eval $(call top_run,packets,large,test_top_packets,harness|single_packet|input_counters|back_to_back))
 $(eval $(call top_run,packets-gaps,large,test_top_packets,input_gaps|refused_commit))
-$(eval $(call top_run,drop,large,test_top_packets,long_stall))
-$(eval $(call top_run,disable,large,test_top_packets,enable_cleared))
-$(eval $(call top_run,reset,large,test_top_packets,reset_mid))
-$(eval $(call top_run,stall-bound-cp64-visible,large,test_top_packets,stall_at_stated_bound_cp64_visible))
-$(eval $(call top_run,stall-past-cp64-visible,large,test_top_packets,stall_past_stated_bound_cp64_visible))
-$(eval $(call top_run,stall-bound-cp64-tvalid,large,test_top_packets,stall_at_stated_bound_cp64_first_tvalid))
-$(eval $(call top_run,stall-past-cp64-tvalid,large,test_top_packets,stall_past_stated_bound_cp64_first_tvalid))
-$(eval $(call top_run,stall-bound-cp128-visible,large,test_top_packets,stall_at_stated_bound_cp128_visible))
-$(eval $(call top_run,stall-past-cp128-visible,large,test_top_packets,stall_past_stated_bound_cp128_visible))
-$(eval $(call top_run,stall-bound-cp128-tvalid,large,test_top_packets,stall_at_stated_bound_cp128_first_tvalid))
-$(eval $(call top_run,stall-past-cp128-tvalid,large,test_top_packets,stall_past_stated_bound_cp128_first_tvalid))
+$(eval $(call top_run,drop,large,test_top_packets,long_stall,TOP_LARGE_REPEATS))
+$(eval $(call top_run,disable,large,test_top_packets,enable_cleared,TOP_LARGE_REPEATS))
+$(eval $(call top_run,reset,large,test_top_packets,reset_mid,TOP_LARGE_REPEATS))
+$(eval $(call top_run,stall-bound-cp64-visible,large,test_top_packets,stall_at_stated_bound_cp64_visible,TOP_LARGE_REPEATS))
+$(eval $(call top_run,stall-past-cp64-visible,large,test_top_packets,stall_past_stated_bound_cp64_visible,TOP_LARGE_REPEATS))
+$(eval $(call top_run,stall-bound-cp64-tvalid,large,test_top_packets,stall_at_stated_bound_cp64_first_tvalid,TOP_LARGE_REPEATS))
+$(eval $(call top_run,stall-past-cp64-tvalid,large,test_top_packets,stall_past_stated_bound_cp64_first_tvalid,TOP_LARGE_REPEATS))
+$(eval $(call top_run,stall-bound-cp128-visible,large,test_top_packets,stall_at_stated_bound_cp128_visible,TOP_LARGE_REPEATS))
+$(eval $(call top_run,stall-past-cp128-visible,large,test_top_packets,stall_past_stated_bound_cp128_visible,TOP_LARGE_REPEATS))
+$(eval $(call top_run,stall-bound-cp128-tvalid,large,test_top_packets,stall_at_stated_bound_cp128_first_tvalid,TOP_LARGE_REPEATS))
+$(eval $(call top_run,stall-past-cp128-tvalid,large,test_top_packets,stall_past_stated_bound_cp128_first_tvalid,TOP_LARGE_REPEATS))
 
 # One 30 dB 64-QAM packet of each EVM profile at the register reset settings
 $(eval $(call top_run,evm,small,test_top_evm,.))
@@ -46,7 +52,7 @@ $(eval $(call top_run,dead,large,test_top_antennas,dead_antenna))
 $(eval $(call top_run,stuck,large,test_top_antennas,stuck_antenna))
 $(eval $(call top_run,mask,large,test_top_antennas,antenna_mask_change))
 $(eval $(call top_run,inputs,large,test_top_antennas,saturated|valid_mismatch))
-$(eval $(call top_run,antenna-reset,large,test_top_antennas,reset_mid))
+$(eval $(call top_run,antenna-reset,large,test_top_antennas,reset_mid,TOP_LARGE_REPEATS))
 
 # Input gaps around each acquisition step, slips followed by NCO corrections
 $(eval $(call top_run,gaps,small,test_top_gaps,gaps_in_short|gaps_in_ls1))
@@ -54,16 +60,16 @@ $(eval $(call top_run,gaps-steps,small,test_top_gaps,gaps_in_ls2|gaps_across_tim
 $(eval $(call top_run,gaps-b2b,small,test_top_gaps,gaps_between|reset_mid))
 $(eval $(call top_run,gaps-slips,small,test_top_gaps,gaps_across_pilot|gaps_across_slip))
 $(eval $(call top_run,slips,small,test_top_gaps,slip_late|slip_early))
-$(eval $(call top_run,gaps-short,large,test_top_gaps,gaps_in_short))
-$(eval $(call top_run,gaps-ls1,large,test_top_gaps,gaps_in_ls1))
-$(eval $(call top_run,gaps-ls2,large,test_top_gaps,gaps_in_ls2))
-$(eval $(call top_run,gaps-decision,large,test_top_gaps,gaps_across_timing))
-$(eval $(call top_run,gaps-correction,large,test_top_gaps,gaps_across_pilot))
-$(eval $(call top_run,gaps-slip,large,test_top_gaps,gaps_across_slip))
-$(eval $(call top_run,gaps-b2b,large,test_top_gaps,gaps_between))
-$(eval $(call top_run,slip-late,large,test_top_gaps,slip_late))
-$(eval $(call top_run,slip-early,large,test_top_gaps,slip_early))
-$(eval $(call top_run,gaps-reset,large,test_top_gaps,reset_mid))
+$(eval $(call top_run,gaps-short,large,test_top_gaps,gaps_in_short,TOP_LARGE_REPEATS))
+$(eval $(call top_run,gaps-ls1,large,test_top_gaps,gaps_in_ls1,TOP_LARGE_REPEATS))
+$(eval $(call top_run,gaps-ls2,large,test_top_gaps,gaps_in_ls2,TOP_LARGE_REPEATS))
+$(eval $(call top_run,gaps-decision,large,test_top_gaps,gaps_across_timing,TOP_LARGE_REPEATS))
+$(eval $(call top_run,gaps-correction,large,test_top_gaps,gaps_across_pilot,TOP_LARGE_REPEATS))
+$(eval $(call top_run,gaps-slip,large,test_top_gaps,gaps_across_slip,TOP_LARGE_REPEATS))
+$(eval $(call top_run,gaps-b2b,large,test_top_gaps,gaps_between,TOP_LARGE_REPEATS))
+$(eval $(call top_run,slip-late,large,test_top_gaps,slip_late,TOP_LARGE_REPEATS))
+$(eval $(call top_run,slip-early,large,test_top_gaps,slip_early,TOP_LARGE_REPEATS))
+$(eval $(call top_run,gaps-reset,large,test_top_gaps,reset_mid,TOP_LARGE_REPEATS))
 
 # Acquisition corners: a trigger late in the short section, a held tone before a packet
 $(eval $(call top_run,late-trigger,small,test_top_acquisition,late_trigger))
@@ -83,3 +89,6 @@ TESTS += test-top-capacity-small
 .PHONY: test-top-capacity-full-small
 test-top-capacity-full-small:
 	$(CAPACITY_RUN) --name top_capacity_full_small --env CK_CAPACITY_SLIPS=76 --plusarg top_dir=$(abspath $(BUILD))/sim/top_capacity_full_small
+
+.PHONY: test-top-large-repeats $(TOP_LARGE_REPEATS)
+test-top-large-repeats: $(TOP_LARGE_REPEATS)
