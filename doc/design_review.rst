@@ -84,7 +84,7 @@ First review
        from symbols that carry its previous correction.
      - ``test-pilot-track`` ``nco_loop`` (corrections only from symbols
        that carry the previous one, closed loop through a plant that
-       applies them four symbols late, not yet the six-window landing),
+       lands them six windows after their symbol),
        ``test-derotate`` ``corrections_at_odd_and_even_boundaries``,
        ``slips_move_the_grid`` and ``slip_and_correction_on_one_window``,
        and the top-level ``slip_late_then_nco_correction`` and
@@ -229,27 +229,36 @@ Third review
        pairs before it.
      - ``test-top-rearm-small``: ``rearm_after_sync_failure_gaps`` (fails
        on the design before the fix) and ``rearm_after_short_packet_gaps``,
-       bit for bit with the model; the second packet of the short-packet
-       case starts too late to test the packet-end rule
+       whose second packet starts early enough that the packet-end resume
+       pair places its trigger, bit for bit with the model
    * - 2
      - A trigger late in the short section (between about S0 + 427 and
        S0 + 529 at CP 64) places the derotator's origin after the start of
        the LS1 window, so the first LS1 samples keep the previous
        increment while the decision still passes.
      - medium
-     - Fine timing reports a late opening when the LS1 window starts before
-       the origin.
-     - planned: a forced late trigger at both CP values, expecting a sync
-       failure
+     - Fine timing's decision has reason ``LATE`` when the LS1 window
+       starts before the origin pair, which the derotator now shows on
+       ``acq_origin``.
+     - ``test-timing``: ``window_one_pair_before_origin`` (and ``_odd``),
+       ``window_at_origin`` (and ``_odd``), ``window_before_origin_with_gaps``
+       and the four cases at the 15-bit wrap and half range;
+       ``test-top-late-trigger-small`` at CP 64 and CP 128, bit for bit with
+       the model
    * - 3
      - With the confirm fraction at 20/256 about 1.6% of tone frequencies
        pass the confirm. Such a tone holds the detector in the fall state
-       until the fall timeout (2,048 samples), and a packet that arrives then
-       is lost with a sync failure.
+       until the fall timeout (then 2,048 samples), and a packet that arrives
+       then is lost with a sync failure.
      - medium
-     - None yet. A shorter fall timeout or a confirm that requires the
-       ratio to peak would bound the loss.
-     - planned: a tone at a passing frequency followed by a packet
+     - The reset fall timeout is 1,152 samples, derived in the arithmetic
+       specification from the longest trigger-to-fall distance of a real
+       packet (1,070 samples). The loss after a passing tone is bounded, not
+       removed (README, known issues).
+     - ``make measure-detect-fall``: 958 samples at most over 5,000 indoor
+       and 5,000 dense packets at 10 dB; ``test-top-tone-small``: a packet
+       after a passing tone, lost at 2,048 and received at 1,152, bit for
+       bit with the model
    * - 4
      - The confirm fraction of 20/256 was chosen from 30 dB data, while at
        10 dB noise lowers the ratio of the weakest dense packets toward the
@@ -272,13 +281,19 @@ Third review
        case (Nc 1, back-off 128, tolerance 0, the strongest path at the end
        of the search) leaves much less room for early slips.
      - low
-     - None yet. The capacity assertion of the alignment buffer checks
-       every simulation.
-     - planned: that case with a run of early slips
+     - The paragraph now derives the worst accepted case (CP 128, Nc 2,
+       back-off 127, tolerance 0, the strongest path at the end of the
+       search): the LS1 window is first read 985 pairs behind the write
+       side, which leaves room for 76 early slips of one packet. The
+       capacity assertion of the alignment buffer checks every simulation.
+     - ``test-top-capacity-small`` (``capacity_worst_case``, three early
+       slips) and ``make test-top-capacity-full-small`` (all 76, outside
+       CI), bit for bit with the model
    * - 7
      - The unit test ``nco_loop`` still closes the tracker's loop through a
        plant that applies corrections four symbols late, not six windows
        after their window.
      - low
-     - None yet.
-     - the top-level slip and correction tests close the real loop
+     - The plant lands each correction six windows after its symbol.
+     - ``test-pilot-track`` ``nco_loop``, and the top-level slip and
+       correction tests close the real loop
