@@ -31,6 +31,11 @@ TONE_LEAD = 300
 TONE_SAMPLES = 1360
 OLD_FALL_TIMEOUT = 2048
 
+# Packet starts after the tone's trigger that the model loses, at 1,152 and at 2,048
+LOSS_FIRST = 486
+LOSS_LAST = 1099
+LOSS_LAST_OLD = 1995
+
 
 def received(expected):
     return [p for p in expected.packets if p.decision.ok and len(p.symbols) == NUM_DATA]
@@ -140,10 +145,10 @@ async def late_trigger_cp128(dut):
     await late_trigger_case(dut, 1)
 
 
-def tone_then_packet_capture(tables, config, seed):
-    """A tone at TONE_HZ for TONE_SAMPLES after a silent lead, with the packet right behind it."""
+def tone_then_packet_capture(tables, config, seed, tone_samples=TONE_SAMPLES):
+    """A tone at TONE_HZ after a silent lead, with the packet right behind it."""
     sent, packet = capture(tables, config, seed, lead=0)
-    n = np.arange(TONE_SAMPLES)
+    n = np.arange(tone_samples)
     tone = np.concatenate([np.zeros(TONE_LEAD, complex), sent.rms * np.exp(2j * np.pi * TONE_HZ / tp.air.SAMPLE_RATE * n)])
     noisy = tp.channel.add_noise(tone, SNR_DB, sent.rms, np.random.default_rng(3))
     held = tp.channel.quantize(noisy)[None, :]
@@ -160,7 +165,8 @@ async def tone_then_packet(dut):
     for the fall and the packet would be lost. In the model a packet that
     starts between 486 and 1,099 samples after the tone's trigger is still
     lost at 1,152 (a window of 614 samples, against 486 to 1,995 at 2,048),
-    and the window returns every 1,184 samples while the tone lasts.
+    and the window returns every 1,184 samples while the tone lasts. Five
+    starts inside each window, 487 to 491, still get through.
     """
     assert NUM_ANT == 1, f"the acquisition corners run on the one-antenna build, this one has {NUM_ANT}"
     what = "tone then packet"
@@ -185,6 +191,16 @@ async def tone_then_packet(dut):
     assert not received(before), f"{what}: the packet also gets through at a fall timeout of {OLD_FALL_TIMEOUT}"
     dut._log.info(f"{what}: tone trigger at sample {trigger}, packet at {TONE_LEAD + TONE_SAMPLES}; "
                   f"at {OLD_FALL_TIMEOUT} the model loses it with events {before.events}")
+
+    # Check the edges of the loss window in the model at both timeouts
+    for settings, last_lost in ((config, LOSS_LAST), (old, LOSS_LAST_OLD)):
+        for offset, lost in ((LOSS_FIRST - 1, False), (LOSS_FIRST, True), (last_lost, True), (last_lost + 1, False)):
+            edge = tone_then_packet_capture(tables, settings, "top/acquisition/tone", trigger + offset - TONE_LEAD)
+            outcome = not received(tp.expected_single(edge, tables, settings))
+            assert outcome == lost, (f"{what}: at a fall timeout of {settings.detect.fall_timeout} a packet "
+                                     f"{offset} samples after the trigger is {'lost' if outcome else 'received'}")
+    dut._log.info(f"{what}: the model loses a packet {LOSS_FIRST} to {LOSS_LAST} samples after the tone's trigger, "
+                  f"{LOSS_FIRST} to {LOSS_LAST_OLD} at {OLD_FALL_TIMEOUT}")
 
     # Check the fall timeout's reset value before the settings are written
     apb = await start(dut)
