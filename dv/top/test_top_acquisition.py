@@ -21,7 +21,7 @@ OFFSET_HZ = 1.5e6
 LEAD = 1200
 TAIL = 300
 
-# Silence at the head of a late packet's short section, which starts its trigger about S0 + 522
+# Silence the head of a late packet's short section, so that it triggers near S0 + 512
 SHORT_CUT = 370
 LATE_BACKOFF_CP128 = 64
 
@@ -54,10 +54,6 @@ def capture(tables, config, seed, cut=0, lead=LEAD, tail=TAIL):
     return sent, tp.even(taken.samples)
 
 
-DECISION_REGISTERS = (REGS.REG_RES_COARSE, REGS.REG_RES_THETA1, REGS.REG_RES_THETA2, REGS.REG_RES_ESTIMATE,
-                      REGS.REG_RES_FAIL)
-
-
 def decision_registers(packet):
     """Result registers that a decision sets, from the model's packet record."""
     decision = packet.decision
@@ -70,14 +66,14 @@ def decision_registers(packet):
     }
 
 
-async def watch_sync_failure(dut, apb, limit, seen):
+async def watch_sync_failure(dut, apb, limit, addresses, seen):
     """Poll STATUS until the sync failure shows, then read the decision's result registers."""
     start_cycle = int(dut.cycle.value)
     while int(dut.cycle.value) < start_cycle + limit:
         status = await apb.read_ok(REGS.REG_STATUS)
         if status & REGS.STATUS_SYNC_FAIL:
             seen["cycle"] = int(dut.cycle.value) - start_cycle
-            for address in DECISION_REGISTERS:
+            for address in addresses:
                 seen[address] = await apb.read_ok(address)
             return
         await ClockCycles(dut.clk, 4)
@@ -120,7 +116,8 @@ async def late_trigger_case(dut, cp_long):
     apb = await start(dut)
     await configure(dut, apb, tables, config)
     seen = {}
-    watcher = cocotb.start_soon(watch_sync_failure(dut, apb, after.trigger // 2, seen))
+    addresses = list(decision_registers(failed))
+    watcher = cocotb.start_soon(watch_sync_failure(dut, apb, after.trigger // 2, addresses, seen))
     runner = Runner(dut, what.replace(" ", "_"))
     await run_and_check(dut, apb, runner, samples, expected, what)
     await watcher
@@ -149,7 +146,8 @@ def tone_then_packet_capture(tables, config, seed, tone_samples=TONE_SAMPLES):
     """A tone at TONE_HZ after a silent lead, with the packet right behind it."""
     sent, packet = capture(tables, config, seed, lead=0)
     n = np.arange(tone_samples)
-    tone = np.concatenate([np.zeros(TONE_LEAD, complex), sent.rms * np.exp(2j * np.pi * TONE_HZ / tp.air.SAMPLE_RATE * n)])
+    tone = sent.rms * np.exp(2j * np.pi * TONE_HZ / tp.air.SAMPLE_RATE * n)
+    tone = np.concatenate([np.zeros(TONE_LEAD, complex), tone])
     noisy = tp.channel.add_noise(tone, SNR_DB, sent.rms, np.random.default_rng(3))
     held = tp.channel.quantize(noisy)[None, :]
     return tp.even(np.concatenate([held, packet], axis=1))

@@ -98,7 +98,8 @@ async def short_packet_case(dut, gapped):
     resume = end_resume(received[0], config)
     hold = max(1, config.detect.plateau_hold)
     trigger = received[1].trigger
-    dut._log.info(f"short packet: re-arm index {received[0].end}, resume pair {resume}, next trigger at sample {trigger}")
+    dut._log.info(f"short packet: re-arm index {received[0].end}, resume pair {resume}, "
+                  f"next trigger at sample {trigger}")
     assert resume == received[0].rearm - 2, (
         f"short packet: resume pair {resume}, the model re-arms with pair {received[0].rearm - 2}")
     assert trigger == 2 * resume + hold - 1, "short packet: the next plateau is not held at the resume pair"
