@@ -21,7 +21,7 @@ OFFSET_HZ = 1.5e6
 LEAD = 1200
 TAIL = 300
 
-# Silence at the head of a late packet's short section, which starts its trigger about S0 + 522
+# Silence the head of a late packet's short section, so that it triggers near S0 + 512
 SHORT_CUT = 370
 LATE_BACKOFF_CP128 = 64
 
@@ -30,6 +30,11 @@ TONE_HZ = -71.875e6
 TONE_LEAD = 300
 TONE_SAMPLES = 1360
 OLD_FALL_TIMEOUT = 2048
+
+# Packet starts after the tone's trigger that the model loses, at 1,152 and at 2,048
+LOSS_FIRST = 486
+LOSS_LAST = 1099
+LOSS_LAST_OLD = 1995
 
 
 def received(expected):
@@ -49,10 +54,6 @@ def capture(tables, config, seed, cut=0, lead=LEAD, tail=TAIL):
     return sent, tp.even(taken.samples)
 
 
-DECISION_REGISTERS = (REGS.REG_RES_COARSE, REGS.REG_RES_THETA1, REGS.REG_RES_THETA2, REGS.REG_RES_ESTIMATE,
-                      REGS.REG_RES_FAIL)
-
-
 def decision_registers(packet):
     """Result registers that a decision sets, from the model's packet record."""
     decision = packet.decision
@@ -65,14 +66,14 @@ def decision_registers(packet):
     }
 
 
-async def watch_sync_failure(dut, apb, limit, seen):
+async def watch_sync_failure(dut, apb, limit, addresses, seen):
     """Poll STATUS until the sync failure shows, then read the decision's result registers."""
     start_cycle = int(dut.cycle.value)
     while int(dut.cycle.value) < start_cycle + limit:
         status = await apb.read_ok(REGS.REG_STATUS)
         if status & REGS.STATUS_SYNC_FAIL:
             seen["cycle"] = int(dut.cycle.value) - start_cycle
-            for address in DECISION_REGISTERS:
+            for address in addresses:
                 seen[address] = await apb.read_ok(address)
             return
         await ClockCycles(dut.clk, 4)
@@ -115,7 +116,8 @@ async def late_trigger_case(dut, cp_long):
     apb = await start(dut)
     await configure(dut, apb, tables, config)
     seen = {}
-    watcher = cocotb.start_soon(watch_sync_failure(dut, apb, after.trigger // 2, seen))
+    addresses = list(decision_registers(failed))
+    watcher = cocotb.start_soon(watch_sync_failure(dut, apb, after.trigger // 2, addresses, seen))
     runner = Runner(dut, what.replace(" ", "_"))
     await run_and_check(dut, apb, runner, samples, expected, what)
     await watcher
@@ -140,11 +142,12 @@ async def late_trigger_cp128(dut):
     await late_trigger_case(dut, 1)
 
 
-def tone_then_packet_capture(tables, config, seed):
-    """A tone at TONE_HZ for TONE_SAMPLES after a silent lead, with the packet right behind it."""
+def tone_then_packet_capture(tables, config, seed, tone_samples=TONE_SAMPLES):
+    """A tone at TONE_HZ after a silent lead, with the packet right behind it."""
     sent, packet = capture(tables, config, seed, lead=0)
-    n = np.arange(TONE_SAMPLES)
-    tone = np.concatenate([np.zeros(TONE_LEAD, complex), sent.rms * np.exp(2j * np.pi * TONE_HZ / tp.air.SAMPLE_RATE * n)])
+    n = np.arange(tone_samples)
+    tone = sent.rms * np.exp(2j * np.pi * TONE_HZ / tp.air.SAMPLE_RATE * n)
+    tone = np.concatenate([np.zeros(TONE_LEAD, complex), tone])
     noisy = tp.channel.add_noise(tone, SNR_DB, sent.rms, np.random.default_rng(3))
     held = tp.channel.quantize(noisy)[None, :]
     return tp.even(np.concatenate([held, packet], axis=1))
@@ -160,7 +163,8 @@ async def tone_then_packet(dut):
     for the fall and the packet would be lost. In the model a packet that
     starts between 486 and 1,099 samples after the tone's trigger is still
     lost at 1,152 (a window of 614 samples, against 486 to 1,995 at 2,048),
-    and the window returns every 1,184 samples while the tone lasts.
+    and the window returns every 1,184 samples while the tone lasts. Five
+    starts inside each window, 487 to 491, still get through.
     """
     assert NUM_ANT == 1, f"the acquisition corners run on the one-antenna build, this one has {NUM_ANT}"
     what = "tone then packet"
@@ -185,6 +189,16 @@ async def tone_then_packet(dut):
     assert not received(before), f"{what}: the packet also gets through at a fall timeout of {OLD_FALL_TIMEOUT}"
     dut._log.info(f"{what}: tone trigger at sample {trigger}, packet at {TONE_LEAD + TONE_SAMPLES}; "
                   f"at {OLD_FALL_TIMEOUT} the model loses it with events {before.events}")
+
+    # Check the edges of the loss window in the model at both timeouts
+    for settings, last_lost in ((config, LOSS_LAST), (old, LOSS_LAST_OLD)):
+        for offset, lost in ((LOSS_FIRST - 1, False), (LOSS_FIRST, True), (last_lost, True), (last_lost + 1, False)):
+            edge = tone_then_packet_capture(tables, settings, "top/acquisition/tone", trigger + offset - TONE_LEAD)
+            outcome = not received(tp.expected_single(edge, tables, settings))
+            assert outcome == lost, (f"{what}: at a fall timeout of {settings.detect.fall_timeout} a packet "
+                                     f"{offset} samples after the trigger is {'lost' if outcome else 'received'}")
+    dut._log.info(f"{what}: the model loses a packet {LOSS_FIRST} to {LOSS_LAST} samples after the tone's trigger, "
+                  f"{LOSS_FIRST} to {LOSS_LAST_OLD} at {OLD_FALL_TIMEOUT}")
 
     # Check the fall timeout's reset value before the settings are written
     apb = await start(dut)
