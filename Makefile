@@ -55,13 +55,17 @@ mutants:
 	$(PYTHON) scripts/mutants.py run
 
 # Synthesize every shipped build at the slow corner (outside CI)
-CK_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x32 fakeram7_128x64 fakeram_256x64
+include syn/macros.mk
+SYNTH_BUILDS ?= $(BUILDS)
 synth:
-	@for build in $(BUILDS); do \
+	@for build in $(SYNTH_BUILDS); do \
 	  echo "synth: $$build"; \
 	  $(SYNTH_CMD) $(TOP) rtl/$(TOP)_$$build.f syn/ck_ofdm_rx.sdc $(BUILD)/synth/$$build || exit 1; \
 	  $(PYTHON) scripts/timing_summary.py $(BUILD)/synth/$$build || exit 1; \
 	done
+
+# Lay out one build (outside CI)
+include syn/pnr.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,37 @@
+# Layout of the receive engine on ASAP7
+
+CK_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+include $(CK_SYN_DIR)/macros.mk
+
+CK_BUILD ?= small
+
+export PLATFORM = asap7
+export DESIGN_NAME = ck_ofdm_rx
+export DESIGN_NICKNAME = ck_ofdm_rx_$(CK_BUILD)
+
+# Take the synthesized netlist and its constraints
+export SYNTH_NETLIST_FILES = $(CK_NETLIST)
+export SDC_FILE = $(CK_SYN_DIR)/ck_ofdm_rx.sdc
+
+# Time both corners, macros included
+export CORNER = WC
+export CORNERS = WC BC
+export ADDITIONAL_LEFS = $(foreach macro,$(CK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Size the core from the netlist area
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# Share the machine with other jobs
+export NUM_CORES ?= 3
+
+# Keep the macros apart from the rows
+export MACRO_PLACE_HALO = 2 2
+
+# The RAM macros are abstracts with no layout of their own, so their cells stay empty in the GDS.
+export GDS_ALLOW_EMPTY = fake.*

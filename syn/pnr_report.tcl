@@ -1,0 +1,126 @@
+# Layout figures and checks
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage $::env(CK_STAGE)
+set stage_files {
+  floorplan 2_floorplan
+  place 3_place
+  cts 4_cts
+  grt 5_1_grt
+  route 5_route
+  finish 6_final
+}
+if {![dict exists $stage_files $stage]} {
+  puts "pnr: no report for stage $stage"
+  exit 1
+}
+set stem [dict get $stage_files $stage]
+set routed [expr {$stage eq "route" || $stage eq "finish"}]
+set failures {}
+
+# Load the last layout of the stage
+load_design $stem.odb $stem.sdc
+if {[sta::find_clock clk] ne "NULL" && $stage ni {floorplan place}} {
+  set_propagated_clock [all_clocks]
+}
+
+# Load the wires of the stage
+# Before detailed routing the placement estimate stands in for the wires, so
+# the slacks of such a stage are estimates.
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {$stage eq "finish" && [file exists $spef]} {
+  read_spef $spef
+  set wires "extracted"
+} elseif {$routed} {
+  define_process_corner -ext_model_index 0 X
+  extract_parasitics -ext_model_file $::env(RCX_RULES)
+  set wires "extracted"
+} else {
+  estimate_parasitics -placement
+  set wires "placement estimate"
+}
+
+# Report die, core and cell area
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set die [$block getDieArea]
+set die_x [expr {double([$die dx]) / $dbu}]
+set die_y [expr {double([$die dy]) / $dbu}]
+puts [format "pnr: die %.2f x %.2f um, %.0f um2" $die_x $die_y [expr {$die_x * $die_y}]]
+set instances [$block getInsts]
+set cells 0
+set macros 0
+foreach inst $instances {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master getType] eq "CORE"} {
+    incr cells
+  }
+}
+puts "pnr: $cells standard cells and $macros macros"
+sta::with_output_to_variable area_text {report_design_area}
+puts "pnr: [string trim $area_text]"
+
+# Report worst setup and hold slack at each corner
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  foreach {check min_max} {setup max hold min} {
+    set slack [sta::worst_slack_scene $scene $min_max]
+    set slack_ps [sta::format_time $slack 1]
+    puts "pnr: $corner $check worst slack $slack_ps ps ($wires)"
+    if {$slack < 0} {
+      lappend failures "$corner $check slack $slack_ps ps"
+    }
+  }
+}
+
+# Count routing faults
+if {$routed} {
+  set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+  if {![file exists $drc_report]} {
+    puts "pnr: $drc_report is missing"
+    exit 1
+  }
+  set violations 0
+  set handle [open $drc_report r]
+  while {[gets $handle line] >= 0} {
+    if {[string match "violation type:*" [string trim $line]]} {
+      incr violations
+    }
+  }
+  close $handle
+  puts "pnr: $violations routing DRC violations"
+  if {$violations > 0} {
+    lappend failures "$violations DRC violations"
+  }
+
+  set open_nets 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    if {[$net getWire] eq "NULL"} {
+      incr open_nets
+    }
+  }
+  puts "pnr: $open_nets signal nets without wires"
+  if {$open_nets > 0} {
+    lappend failures "$open_nets unrouted nets"
+  }
+} else {
+  lappend failures "stopped at $stage, routing and DRC not checked"
+}
+
+# Pass only a routed layout with every check met
+if {[llength $failures] > 0} {
+  foreach failure $failures {
+    puts "pnr: FAIL $failure"
+  }
+  exit 1
+}
+puts "pnr: every net routed, no DRC violation, no negative slack"
