@@ -10,3 +10,6 @@ ASAP7_SLOW_LIBS := $(foreach group,AO INVBUF OA SEQ SIMPLE,$(wildcard $(ASAP7_LI
 ASAP7_MACRO_LIBS = $(foreach macro,$(CK_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_CMD = CK_SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" CK_SYNTH_THREADS=$(SYNTH_THREADS) gatesyn tools/synth.tcl
+
+# Router that runs the layout flow's stages in place of OpenROAD
+PNR_EXE := $(shell command -v laypnr)
