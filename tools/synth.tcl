@@ -49,7 +49,12 @@ read_sdc $sdc
 # the netlist timing by up to 180 ps.
 set_layout_estimate -figures {derate 0.1}
 
-synthesize -effort medium
+# Keep the inner stages for the equivalence checker when asked
+if {[info exists ::env(CK_SYNTH_STAGES)] && $::env(CK_SYNTH_STAGES) ne ""} {
+  synthesize -effort medium -stages $::env(CK_SYNTH_STAGES)
+} else {
+  synthesize -effort medium
+}
 write_verilog $out/$top.v
 
 # Report area and timing
