@@ -4,10 +4,11 @@ CK_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 include $(CK_SYN_DIR)/macros.mk
 
 CK_BUILD ?= small
+CK_TOP ?= ck_ofdm_rx
 
 export PLATFORM = asap7
-export DESIGN_NAME = ck_ofdm_rx
-export DESIGN_NICKNAME = ck_ofdm_rx_$(CK_BUILD)
+export DESIGN_NAME = $(CK_TOP)
+export DESIGN_NICKNAME = $(CK_TOP)_$(CK_BUILD)
 
 # Take the synthesized netlist and its constraints
 export SYNTH_NETLIST_FILES = $(CK_NETLIST)
@@ -22,7 +23,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the core from the netlist area
+# A unit laid out alone gets a sparse core, because its ports far outnumber
+# the pin positions on the edge of a core at the receiver's density.
+ifeq ($(CK_TOP),ck_ofdm_rx)
 export CORE_UTILIZATION = 50
+else
+export CORE_UTILIZATION = 20
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60

@@ -2,33 +2,56 @@
 
 PNR_BUILD ?= small
 PNR_STAGE ?= finish
-PNR_NETLIST = $(abspath $(BUILD))/synth/$(PNR_BUILD)/$(TOP).v
-PNR_HOME = $(abspath $(BUILD))/pnr/$(PNR_BUILD)
-PNR_RESULTS = $(PNR_HOME)/results/asap7/$(TOP)_$(PNR_BUILD)/base
+PNR_TOP ?= $(TOP)
+PNR_NETLIST ?= $(abspath $(BUILD))/synth/$(PNR_BUILD)/$(TOP).v
+PNR_HOME ?= $(abspath $(BUILD))/pnr/$(PNR_BUILD)
+PNR_RESULTS = $(PNR_HOME)/results/asap7/$(PNR_TOP)_$(PNR_BUILD)/base
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(PNR_HOME) FLOW_VARIANT=base OPENROAD_EXE=$(PNR_EXE) CK_BUILD=$(PNR_BUILD) CK_NETLIST=$(PNR_NETLIST)
+  WORK_HOME=$(PNR_HOME) FLOW_VARIANT=base OPENROAD_EXE=$(PNR_EXE) CK_BUILD=$(PNR_BUILD) CK_TOP=$(PNR_TOP) CK_NETLIST=$(PNR_NETLIST)
 
 .PHONY: pnr
 
 # Lay out the synthesized netlist up to PNR_STAGE and report it
 # The flow would synthesize again on every call, so the netlist and SDC are
-# placed as its synthesis results and marked old with -o. A changed netlist
-# clears the earlier layout instead.
+# placed as its synthesis results and marked old with -o. A changed netlist,
+# SDC or config clears the earlier layout instead, since the flow does not
+# track them.
 pnr:
 	@test -n "$(PNR_EXE)" || { echo "pnr: the router is not installed"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "pnr: $(PNR_NETLIST) is missing, run make synth SYNTH_BUILDS=$(PNR_BUILD)"; exit 1; }
 	@mkdir -p $(PNR_RESULTS)
-	@if ! cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || ! cmp -s syn/ck_ofdm_rx.sdc $(PNR_RESULTS)/1_2_yosys.sdc; then \
-	  echo "pnr: new netlist or constraints, starting from the floorplan"; \
+	@if ! cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || ! cmp -s syn/ck_ofdm_rx.sdc $(PNR_RESULTS)/1_2_yosys.sdc \
+	  || ! cmp -s syn/config.mk $(PNR_HOME)/config.mk; then \
+	  echo "pnr: new netlist, constraints or settings, starting from the floorplan"; \
 	  rm -rf $(PNR_HOME); \
 	  mkdir -p $(PNR_RESULTS); \
 	  cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v; \
 	  cp syn/ck_ofdm_rx.sdc $(PNR_RESULTS)/1_2_yosys.sdc; \
+	  cp syn/config.mk $(PNR_HOME)/config.mk; \
 	fi
-	@echo "pnr: $(PNR_BUILD) up to $(PNR_STAGE)"
+	@echo "pnr: $(PNR_TOP) of the $(PNR_BUILD) build up to $(PNR_STAGE)"
 	@start=$$(date +%s); \
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_STAGE) > $(PNR_HOME)/flow.log 2>&1; \
 	status=$$?; \
 	echo "pnr: flow took $$(( $$(date +%s) - start )) s, log in $(PNR_HOME)/flow.log"; \
 	if [ $$status -ne 0 ]; then tail -n 30 $(PNR_HOME)/flow.log; echo "pnr: $(PNR_STAGE) failed"; exit 1; fi
 	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=ck_report CK_STAGE=$(PNR_STAGE)
+
+# Prove a unit's synthesized and routed netlists equal to its RTL (outside CI)
+# The unit is synthesized and laid out alone from the same settings, because
+# the layout of the whole receiver is flat. Its layout checks count too.
+EQUIV_HOME = $(abspath $(BUILD))/equiv/$*
+EQUIV_RESULTS = $(abspath $(BUILD))/pnr/$*/results/asap7/ck_$*_small/base
+
+equiv-%:
+	@mkdir -p $(EQUIV_HOME)/in
+	@echo "equiv: synthesizing ck_$* with its stages"
+	@CK_SYNTH_STAGES=$(EQUIV_HOME)/in/stages $(SYNTH_CMD) ck_$* rtl/$(TOP)_small.f syn/ck_ofdm_rx.sdc $(EQUIV_HOME)/in > $(EQUIV_HOME)/synth.log 2>&1 || \
+	  { tail -n 20 $(EQUIV_HOME)/synth.log; echo "equiv: synthesis of ck_$* failed"; exit 1; }
+	@echo "equiv: laying out ck_$*"
+	@layout=0; \
+	$(MAKE) --no-print-directory pnr PNR_TOP=ck_$* PNR_NETLIST=$(EQUIV_HOME)/in/ck_$*.v PNR_HOME=$(abspath $(BUILD))/pnr/$* || layout=1; \
+	test -f $(EQUIV_RESULTS)/6_final.v || { echo "equiv: no routed netlist of ck_$*"; exit 1; }; \
+	cp $(EQUIV_RESULTS)/6_final.v $(EQUIV_HOME)/in/ck_$*_routed.v; \
+	$(EQUIV_CMD) ck_$* rtl/$(TOP)_small.f $(EQUIV_HOME) ck_$*.v ck_$*_routed.v || exit 1; \
+	if [ $$layout -ne 0 ]; then echo "equiv: ck_$* is equivalent, but its layout checks failed"; exit 1; fi
