@@ -31,10 +31,10 @@ pnr:
 	fi
 	@echo "pnr: $(PNR_TOP) of the $(PNR_BUILD) build up to $(PNR_STAGE)"
 	@start=$$(date +%s); \
-	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_STAGE) > $(PNR_HOME)/flow.log 2>&1; \
+	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_STAGE) > $(PNR_HOME)/flow_$(PNR_STAGE).log 2>&1; \
 	status=$$?; \
-	echo "pnr: flow took $$(( $$(date +%s) - start )) s, log in $(PNR_HOME)/flow.log"; \
-	if [ $$status -ne 0 ]; then tail -n 30 $(PNR_HOME)/flow.log; echo "pnr: $(PNR_STAGE) failed"; exit 1; fi
+	echo "pnr: flow took $$(( $$(date +%s) - start )) s, log in $(PNR_HOME)/flow_$(PNR_STAGE).log"; \
+	if [ $$status -ne 0 ]; then tail -n 30 $(PNR_HOME)/flow_$(PNR_STAGE).log; echo "pnr: $(PNR_STAGE) failed"; exit 1; fi
 	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=ck_report CK_STAGE=$(PNR_STAGE)
 
 # Prove a unit's synthesized and routed netlists equal to its RTL (outside CI)

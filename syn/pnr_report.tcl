@@ -26,8 +26,8 @@ if {[sta::find_clock clk] ne "NULL" && $stage ni {floorplan place}} {
 }
 
 # Load the wires of the stage
-# Before detailed routing the placement estimate stands in for the wires, so
-# the slacks of such a stage are estimates.
+# Before detailed routing the global routes or the placement stand in for
+# the wires, so the slacks of such a stage are estimates.
 set spef $::env(RESULTS_DIR)/6_final.spef
 if {$stage eq "finish" && [file exists $spef]} {
   read_spef $spef
@@ -36,6 +36,9 @@ if {$stage eq "finish" && [file exists $spef]} {
   define_process_corner -ext_model_index 0 X
   extract_parasitics -ext_model_file $::env(RCX_RULES)
   set wires "extracted"
+} elseif {$stage eq "grt"} {
+  estimate_parasitics -global_routing
+  set wires "global route estimate"
 } else {
   estimate_parasitics -placement
   set wires "placement estimate"
@@ -72,6 +75,22 @@ foreach corner $::env(CORNERS) {
     puts "pnr: $corner $check worst slack $slack_ps ps ($wires)"
     if {$slack < 0} {
       lappend failures "$corner $check slack $slack_ps ps"
+
+      # Name the worst failing path, with the whole path in the reports folder
+      set path_report $::env(REPORTS_DIR)/ck_${stage}_${corner}_${check}.rpt
+      report_checks -path_delay $min_max -corner $corner -group_path_count 5 \
+        -fields {slew cap fanout} -digits 1 > $path_report
+      set handle [open $path_report r]
+      while {[gets $handle line] >= 0} {
+        if {[regexp {^(Startpoint|Endpoint): } $line]} {
+          puts "pnr:   $line"
+        }
+        if {[regexp {slack \(VIOLATED\)} $line]} {
+          puts "pnr:   [string trim $line]"
+          break
+        }
+      }
+      close $handle
     }
   }
 }
