@@ -34,8 +34,14 @@ if {$stage eq "finish" && [file exists $spef]} {
   set wires "extracted"
 } elseif {$routed} {
   define_process_corner -ext_model_index 0 X
-  extract_parasitics -ext_model_file $::env(RCX_RULES)
-  set wires "extracted"
+  if {[catch {extract_parasitics -ext_model_file $::env(RCX_RULES)} message]} {
+    puts "pnr: extraction refused the layout: $message"
+    lappend failures "extraction refused the layout"
+    estimate_parasitics -global_routing
+    set wires "global route estimate, not extracted"
+  } else {
+    set wires "extracted"
+  }
 } elseif {$stage eq "grt"} {
   estimate_parasitics -global_routing
   set wires "global route estimate"
