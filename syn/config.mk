@@ -38,9 +38,7 @@ export PLACE_DENSITY = 0.60
 export NUM_CORES ?= 3
 
 # Keep the macros apart from the rows
-# A halo of 2 um packed the buffer macros so close that the detailed router
-# left 533 spacing faults and shorts at their M4 pins, so they get 10 um.
-export MACRO_PLACE_HALO = 10 10
+export MACRO_PLACE_HALO = 2 2
 
 # The RAM macros are abstracts with no layout of their own, so their cells stay empty in the GDS.
 export GDS_ALLOW_EMPTY = fake.*
