@@ -115,6 +115,8 @@ module ck_derotate
   logic [1:0] accept;
   logic [NCO_W-1:0] accept_delta[2];
   logic [HALF_W+1:0] accept_lo;
+  logic [HALF_W+1:0] lo_one[2];
+  logic [HALF_W+1:0] lo_both;
   logic [HALF_W-1:0] sum_lo_q;
   logic [1:0] sum_carry_q;
   logic [HALF_W-1:0] delta_hi_q[2];
@@ -314,8 +316,23 @@ module ck_derotate
     assign accept_delta[i] = accept[i] ? ~$unsigned(corr_q[i].delta) : '0;
   end
 
-  assign accept_lo = {2'b00, accept_delta[0][HALF_W-1:0]} + {2'b00, accept_delta[1][HALF_W-1:0]}
-      + (HALF_W + 2)'(accept[0]) + (HALF_W + 2)'(accept[1]);
+  // Add the lower halves for every accept pattern and pick one after the adders, which keeps
+  // the acceptance decision off the adder's carry path.
+  for (genvar i = 0; i < 2; i++) begin : g_lo_one
+    assign lo_one[i] = {2'b00, ~corr_q[i].delta[HALF_W-1:0]} + (HALF_W + 2)'(1);
+  end
+
+  assign lo_both = {2'b00, ~corr_q[0].delta[HALF_W-1:0]} + {2'b00, ~corr_q[1].delta[HALF_W-1:0]}
+      + (HALF_W + 2)'(2);
+
+  always_comb begin
+    unique case (accept)
+      2'b01:   accept_lo = lo_one[0];
+      2'b10:   accept_lo = lo_one[1];
+      2'b11:   accept_lo = lo_both;
+      default: accept_lo = '0;
+    endcase
+  end
 
   // Add the accepted deltas, the upper half one cycle after the lower half
   always_ff @(posedge clk or negedge rst_n) begin
