@@ -78,20 +78,28 @@ The test command that CI runs is
 
     make ci
 
-which runs `make lint` (Verilator `-Wall` and slang on both builds, waivers in
-`rtl/lint_waivers.vlt` with their reasons), `make elab` (the synthesis tool's
-design checks on both builds: no latch, loop, undriven or multiply driven
-net), `make test` (unit tests, the reference model's own tests, and the
-top-level register, packet, antenna, gap, target-subset and random-state
-tests on both builds), `make formal` (the SymbiYosys proofs of
-`dv/formal`), `make mutants` (the deliberate one-line faults of
-`dv/mutants/table.csv`) and `make coverage` (every test under Verilator,
-line and branch coverage of the RTL), and prints one closing count. Tests
-that fail on the design as it stands are listed in `dv/known_failures.txt`
-and below, and are counted apart. Outside CI, `make measure-*` measures the
-target figures in the model, `make measure-top-*` measures them through the
-RTL, and `make synth` synthesizes both builds at the slow corner and prints
-the worst slack of every unit.
+which runs, side by side so that no core idles, `make lint` (Verilator
+`-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` with
+their reasons), `make elab` (the synthesis tool's design checks on both
+builds: no latch, loop, undriven or multiply driven net), `make test` (unit
+tests, the reference model's own tests, every one-antenna top-level test, and
+the four-antenna register, packet, gap, antenna, mask and input tests),
+`make formal` (the SymbiYosys proofs of `dv/formal`), `make mutants` (the
+deliberate one-line faults of `dv/mutants/table.csv`) and `make coverage`
+(the unit and one-antenna top-level tests again under Verilator, line and
+branch coverage of the RTL), and prints one closing count with the time and
+CPU of each step. Tests that fail on the design as it stands are listed in
+`dv/known_failures.txt` and below, and are counted apart.
+
+Outside CI, `make test-top-large-repeats` runs the four-antenna repeats of
+the drop, disable, reset, stall, gap and slip tests,
+`make test-top-capacity-full-small` the alignment buffer's full run of early
+slips, `make measure-*` measures the target figures in the model and
+`make measure-top-*` through the RTL. `make synth` synthesizes both builds
+at the slow corner (`SYNTH_BUILDS=small` for one) and prints the worst slack
+of every unit, `make pnr` lays out the small build from its netlist with the
+settings in `syn/`, and `make equiv-<unit>` synthesizes and lays out one unit
+alone and checks both netlists against its RTL.
 
 The commands of the simulator, synthesis, router and equivalence checker are
 in `tools/`, described in `tools/README.rst`. `.ci/run` installs the Python
@@ -102,7 +110,12 @@ packages of `dv/requirements.txt`.
 One antenna and the register reset settings unless noted. "Model" figures
 come from the bit-exact reference model (`dv/model`), "RTL" figures from the
 whole receiver simulated through its ports, where every decision, result
-register and output beat was also compared with the model.
+register and output beat was also compared with the model. The frequency,
+EVM and sampling figures and the RTL figures were measured before fine timing
+gained its late-origin rule and the fall timeout its reset value of 1,152;
+under the current model no decision of their packets changes, and no packet
+comes within 147 pairs of the rule or 188 samples of the timeout. `make
+measure-timing` was rerun with both.
 
 | Figure | Target | Measured | Source | Measured by |
 | --- | --- | --- | --- | --- |
@@ -110,6 +123,7 @@ register and output beat was also compared with the model.
 | Same, dense 48-sample profile, 5,000 packets | at least 99% | 100.00% | model | `make measure-timing` |
 | Dense profile acquired with a passing decision, 30 dB, 5,000 packets | at least 99% | 100.00% | model | `make measure-timing` |
 | Same target through the receiver, 100 indoor and 100 dense packets | at least 99%, decisions identical to the model | 197 of 200 (98.5%): indoor 97 of 100, dense 100 of 100; all 200 decisions identical to the model, missed | RTL | `make measure-top-timing` |
+| Longest distance from a packet's trigger to its completed plateau fall, 10 dB, 5,000 indoor and 5,000 dense packets | below the reset fall timeout of 1,152 samples | 958 samples | model | `make measure-detect-fall` |
 | Coarse frequency residual, 10 dB, offsets within 8 MHz, RMS, 1,000 packets | below 44.9 kHz | 14.21 kHz | model | `make measure-frequency` |
 | Residual after the long-pair correction, 99% of packets | below 44.9 kHz | 11.18 kHz | model | `make measure-frequency` |
 | Same sweep through the receiver, 33 offsets from -8 to +8 MHz | below 44.9 kHz | coarse RMS 17.08 kHz (worst 34.41 kHz), after the long pair RMS 4.40 kHz (worst 9.38 kHz); 35 of 35 packets identical to the model | RTL | `make measure-top-frequency` |
@@ -135,20 +149,17 @@ also in `dv/known_failures.txt`.
   (`make measure-top-timing`): 197 of 200 (98.5%), with three of the 100
   indoor packets starting their window a few samples early. Every decision
   equals the model's, and the model's 5,000 indoor packets give 99.46%
-  (`make measure-timing`), so the indoor profile has little margin at the
-  reset settings.
-- The re-arm now resumes the detector at a stated pair (`make
-  test-top-rearm-small`), but its short-packet case starts the next packet
-  too late to test the packet-end rule, and the sequencer's resume-pair sum
-  has not been through `make synth` yet.
-- A trigger late in the short section can place the derotator's phase origin
-  after the start of the LS1 window, so the first LS1 samples keep the
-  previous increment while the decision still passes (third review, case 2).
-  No test drives it yet.
-- With the confirm fraction at its reset value of 20/256, about 1.6% of tone
-  frequencies pass the confirm, and such a tone holds the detector until the
-  fall timeout, so a packet that starts during that time is lost (third
-  review, case 3). No test drives it yet.
+  (`make measure-timing`, rerun with the late-origin rule and the new fall
+  timeout), so the indoor profile has little margin at the reset settings.
+- A tone at a frequency that passes the short-sequence confirm (about 1.6%
+  of tone frequencies at the reset fraction of 20/256, for example
+  -71.875 MHz) still loses a packet that starts 486 to 1,099 samples after
+  the tone's trigger, and the window returns every 1,184 samples while the
+  tone lasts (`make test-top-tone-small`). The reset fall timeout of 1,152
+  samples bounds this; at the old 2,048 the window ran to 1,995 samples.
+- A trigger late in the short section now ends in a sync failure with reason
+  `LATE` (`make test-top-late-trigger-small`), so such a packet is lost
+  instead of received with its first LS1 samples on the previous increment.
 - An NCO correction or a slip lands six windows after the window it was
   measured on. A packet with five or fewer data symbols therefore gets no
   long-pair frequency correction, and the tracker's corrections start later
@@ -159,51 +170,33 @@ also in `dv/known_failures.txt`.
   one packet through the RTL (`make test-top-evm-small`) gives 0.71 dB. The
   smoothing windows shorten to one tap beside DC and at the band edges, so
   those four bins keep the full estimation noise (third review, case 5).
-- The framer's slip acknowledgement and window-move properties are checked in
-  simulation only; their proofs did not finish at any size tried
-  (`dv/formal/framer/framer_slip_open.sby`, not in `make formal`). The
-  proved discard property runs at two-bit symbol counts, where no slip is
-  accepted.
-- The alignment buffer's capacity paragraph quotes a worst case that the
-  commit check refuses; the worst accepted case leaves much less room for
-  early slips, and no test drives it (third review, case 6).
-- The tracker's unit test `nco_loop` closes the loop through a plant that
-  applies corrections four symbols late, not the six-window landing (third
-  review, case 7); the top-level slip and correction tests close the real
-  loop.
-- The transaction-level model handles packets one after another, so a next
-  packet's decision landing in the cycle after the previous packet's slip
-  acceptance would not hold that packet's window issue as the framer's rule
-  and the model's cycle-level framer stage do. No test reaches it.
-- The specification does not yet settle whether a slip in the same cycle as
-  an abort is accepted, whether a masked antenna's saturated samples are
-  counted, or whether valid disagreements are counted while the receiver is
-  disabled; the tests avoid these cases.
-- The simulator warns that `corr_q` in the detector's confirm correlator is
-  written from two `always_ff` blocks (element 0 and the delay line behind
-  it).
-- Timing closes with synthesis aiming a tenth of the period early
-  (`tools/README.rst`); without that, the restructured RTL still showed up
-  to -159 ps by netlist timing. Synthesis margins move between runs by up to
-  about 100 ps in units that did not change, and the synthesis tool's own layout estimate of the large
-  build missed the clock by 12 ps in the detector's plateau test in the last
-  run, while the netlist timing per unit met.
-- `make ci` took 60 minutes on this 8-core machine (lint 7, tests 23,
-  proofs 5, mutants 4, coverage 21) and 338 minutes of CPU, so it misses the
-  half-hour aim and a 2-core machine would exceed CI's two hours. The
-  coverage step runs every test a second time under Verilator (145 minutes
-  of CPU, the four-antenna top alone 36 minutes to build), which is the
-  place to cut.
-- The customer's corner cases of a strongest path past half the prefix and
-  of a false trigger on noise before a packet have no directed top-level
-  test; they occur only among the random packets of the timing measurement
-  and the stuck-antenna test.
-- `make pnr`, the equivalence check of a routed netlist, and the top-level
-  test of the synthesized netlist do not exist yet.
+- At the worst timing settings that the commit check accepts, the alignment
+  buffer absorbs 76 early slips of one packet, or 25 if every slip also
+  holds a window issue (`make test-top-capacity-full-small`, 76 slips, about
+  30 minutes, outside CI). A 1,023-symbol packet passes 76 slips above about
+  116 ppm of sampling offset, beyond the 40 ppm of the specification, and
+  the commit check does not bound it; the capacity assertion would then
+  fire.
+- Three of the pilot tracker's unit tests (`slope_drift_slips`,
+  `reset_and_new_table`, `correction_across_packets`) still close the loop
+  through a plant that applies corrections two or four symbols late;
+  `nco_loop` and the top-level slip and correction tests use the six-window
+  landing.
+- The transaction-level model now holds a packet's window issue for a later
+  packet's decision as the framer does (`make test-model`), but no top-level
+  test reaches that case; with real packets the later decision comes about
+  80 cycles or more after the last window issue.
+- `make ci` runs the four-antenna build's register, packet, gap, antenna,
+  mask and input tests; its repeats of the one-antenna build's drop,
+  disable, reset, stall, gap and slip tests run in `make
+  test-top-large-repeats` outside CI (about an hour of CPU), and the
+  coverage run leaves the four-antenna top out because its Verilator model
+  takes over 2,000 s of CPU to build.
 - The fine-timing correlator is about 185,000 cells per antenna, three times
   the plan's estimate.
 - Mutant rows 10 and 26 are waived as equivalent with their reasons; rows 14
   and 30 are proved equivalent (`dv/mutants/equivalent.csv`). Row 7's line
   was removed by the new smoother and row 31 was drawn in its place.
-- `rtl/ck_framer.sv` is not fully in Verible's format; reformatting it would
-  change the text of a mutant row.
+- Several RTL files are not yet in Verible's format (`ck_arith_pkg`,
+  `ck_chest_antenna`, `ck_chest_dot`, `ck_chest_fir`, `ck_ofdm_rx`, `ck_pkg`,
+  `ck_regs`).
