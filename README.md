@@ -136,9 +136,12 @@ measure-timing` was rerun with both.
 | Same, one 64-symbol packet through the receiver, 20 dB | below 0.3 dB | 0.04 dB, one early slip at the same window as the model, every beat identical to the model | RTL | `make measure-top-sampling` |
 | FFT error against NumPy, -12 dBFS symbols, schedule 0x155 | within the schedule's bound | 1.7 LSB against 16.2 | RTL | `make test-fft` |
 | Symbol buffer stall without a drop, CP 64 and CP 128 | doc/interface.rst | 374 and 438 cycles from any start, one more drops | RTL, both builds | `make test-top-stall-small` and the `-large` stall targets |
-| Line and branch coverage of the RTL under Verilator | 90% and 90% | 97.7% and 95.1%, 80 tests under Verilator | RTL | `make coverage` |
-| Synthesis, slow corner, 575 MHz, small build | no negative slack | 559,362 cells; worst slack +20.6 ps (derotator), every unit met | netlist | `make synth` |
+| Line and branch coverage of the RTL under Verilator | 90% and 90% | 98.1% and 95.1%, 55 tests under Verilator (unit and one-antenna top-level tests) | RTL | `make coverage` |
+| Synthesis, slow corner, 575 MHz, small build | no negative slack | 553,719 cells, 90,583 um2; worst slack +20.9 ps (equalizer), every unit met | netlist | `make synth SYNTH_BUILDS=small` |
 | Synthesis, slow corner, 575 MHz, large build | no negative slack | 1,740,346 cells; worst slack +15.7 ps (equalizer), every unit met | netlist | `make synth` |
+| Layout of the small build, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack | die 429.8 x 429.8 um, 57% utilisation, every net has wires; 533 DRC violations (116 shorts), so extraction refused it; on the global-route estimate after detailed route (netlist before the derotator's last change): slow setup +64.4 ps, hold +42.8 ps, fast setup +623.9 ps, hold +0.5 ps; missed | layout | `make pnr` |
+| Equivalence of the sequencer's synthesized and routed netlists with its RTL | proved | both proved | netlist | `make equiv-rx_ctrl` |
+| `make ci` wall time and CPU | half an hour on 8 cores, well inside two hours on 2 | 33.0 minutes on this shared 8-core machine, 219 minutes of CPU (test 75, coverage 93, proofs 32, mutants 13, lint 7) | CI | `make ci` |
 
 ## Known issues
 
@@ -192,6 +195,29 @@ also in `dv/known_failures.txt`.
   test-top-large-repeats` outside CI (about an hour of CPU), and the
   coverage run leaves the four-antenna top out because its Verilator model
   takes over 2,000 s of CPU to build.
+- The layout of the small build misses (`make pnr`): 533 routing faults,
+  116 of them shorts, almost all on M4 at pins hemmed in beside the symbol
+  buffer's macros, so extraction refuses it and no extracted slack exists. A
+  10 um macro halo made it worse (1,557 faults) and was taken back. Hold
+  repair inserts about 100,000 buffers (15% of the cells) even at 10.7 ps of
+  skew, because the 50 ps clock uncertainty also applies to hold. The reset
+  input is a false path, so `rst_n` has no input delay and no recovery or
+  removal check. The large build has not been laid out, the GDS is not
+  merged or checked by KLayout, and the synthesized netlist has not run a
+  top-level test or a reset from unknown values in the simulator.
+- Equivalence of netlists with the RTL is checked for the sequencer only
+  (`make equiv-rx_ctrl`), which exits 1 because the unit's own layout misses
+  hold at its input ports (-118.6 ps slow, -75.3 ps fast).
+- Timing closes with synthesis aiming a tenth of the period early
+  (`tools/README.rst`), and the synthesis tool's own layout estimate of the
+  small build still misses the clock by 19 ps. Synthesis margins move between
+  runs by up to about 100 ps in units that did not change: the derotator
+  showed -50.9 ps in one run, from its correction acceptance into the
+  increment adder, and that path was then restructured.
+- `make ci` takes 219 minutes of CPU, so on 2 cores it would need about
+  110 minutes, inside the two-hour limit but not well inside it. The
+  coverage step's Verilator builds (about 75 minutes of CPU, the one-antenna
+  top alone 25) are the largest part.
 - The fine-timing correlator is about 185,000 cells per antenna, three times
   the plan's estimate.
 - Mutant rows 10 and 26 are waived as equivalent with their reasons; rows 14
