@@ -3,6 +3,7 @@
 module ck_detect_plateau
   import ck_pkg::*;
   import ck_detect_pkg::*;
+  import ck_arith_pkg::*;
 #(
     parameter ck_cfg_t CFG = CK_CFG_BUILD
 ) (
@@ -33,7 +34,6 @@ module ck_detect_plateau
   localparam logic [POWER_W-1:0] POWER_MAX = POWER_W'(1) << (2 * DET_NORM_P_W - 1);
   localparam int unsigned ENERGY_SQ_W = SQUARE_W - 1;
   localparam int unsigned THRESH_W = FRAC_W + ENERGY_SQ_W;
-  localparam logic signed [SUM_W-1:0] SUM_ZERO = '0;
   localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (DET_PRODUCT_SHIFT - 1);
 
   // Cycles after the pair was presented to the detector, whose input stage is cycle 1
@@ -156,15 +156,26 @@ module ck_detect_plateau
   end
 
   // Sum over antennas, two at a time, then the groups
+  // The pair sums use the prefix adder because they follow the products'
+  // final adders in the same cycle.
   always_ff @(posedge clk) begin
     for (int unsigned j = 0; j < 2; j++) begin
       for (int unsigned g = 0; g < GROUPS; g++) begin
-        group_re_q[g][j] <= SUM_W'(lag_re[2*g][j])
-            + (2 * g + 1 < NUM_ANT ? SUM_W'(lag_re[2*g+1][j]) : SUM_ZERO);
-        group_im_q[g][j] <= SUM_W'(lag_im[2*g][j])
-            + (2 * g + 1 < NUM_ANT ? SUM_W'(lag_im[2*g+1][j]) : SUM_ZERO);
-        group_e_q[g][j] <= SUM_W'(energy[2*g][j])
-            + (2 * g + 1 < NUM_ANT ? SUM_W'(energy[2*g+1][j]) : SUM_ZERO);
+        group_re_q[g][j] <= SUM_W'(fast_add(
+            ADD_MAX_W'(lag_re[2*g][j]),
+            2 * g + 1 < NUM_ANT ? ADD_MAX_W'(lag_re[2*g+1][j]) : '0,
+            1'b0
+        ));
+        group_im_q[g][j] <= SUM_W'(fast_add(
+            ADD_MAX_W'(lag_im[2*g][j]),
+            2 * g + 1 < NUM_ANT ? ADD_MAX_W'(lag_im[2*g+1][j]) : '0,
+            1'b0
+        ));
+        group_e_q[g][j] <= SUM_W'(fast_add(
+            ADD_MAX_W'(energy[2*g][j]),
+            2 * g + 1 < NUM_ANT ? ADD_MAX_W'(energy[2*g+1][j]) : '0,
+            1'b0
+        ));
       end
     end
   end
