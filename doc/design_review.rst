@@ -135,9 +135,9 @@ First review
      - medium
      - Multiplies of 12x12 or wider take two stages, about 1.25 ns of logic
        per stage.
-     - ``make synth``: slack per unit printed; the small build meets the
-       clock in every unit (worst +20.9 ps, equalizer), with synthesis aiming
-       a tenth of the period early
+     - ``make synth``: slack per unit printed; both builds meet the clock
+       in every unit (worst +20.9 ps small and +32.8 ps large, both in the
+       equalizer), with synthesis aiming a tenth of the period early
 
 Second review
 -------------

@@ -138,10 +138,10 @@ measure-timing` was rerun with both.
 | Symbol buffer stall without a drop, CP 64 and CP 128 | doc/interface.rst | 374 and 438 cycles from any start, one more drops | RTL, both builds | `make test-top-stall-small` and the `-large` stall targets |
 | Line and branch coverage of the RTL under Verilator | 90% and 90% | 98.1% and 95.1%, 55 tests under Verilator (unit and one-antenna top-level tests) | RTL | `make coverage` |
 | Synthesis, slow corner, 575 MHz, small build | no negative slack | 553,719 cells, 90,583 um2; worst slack +20.9 ps (equalizer), every unit met | netlist | `make synth SYNTH_BUILDS=small` |
-| Synthesis, slow corner, 575 MHz, large build | no negative slack | 1,740,346 cells; worst slack +15.7 ps (equalizer), every unit met | netlist | `make synth` |
+| Synthesis, slow corner, 575 MHz, large build | no negative slack | 1,742,330 cells, 279,463 um2; worst slack +32.8 ps (equalizer), every unit met | netlist | `make synth SYNTH_BUILDS=large` |
 | Layout of the small build, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack | die 429.8 x 429.8 um, 57% utilisation, every net has wires; 533 DRC violations (116 shorts), so extraction refused it; on the global-route estimate after detailed route (netlist before the derotator's last change): slow setup +64.4 ps, hold +42.8 ps, fast setup +623.9 ps, hold +0.5 ps; missed | layout | `make pnr` |
 | Equivalence of the sequencer's synthesized and routed netlists with its RTL | proved | both proved | netlist | `make equiv-rx_ctrl` |
-| `make ci` wall time and CPU | half an hour on 8 cores, well inside two hours on 2 | 33.0 minutes on this shared 8-core machine, 219 minutes of CPU (test 75, coverage 93, proofs 32, mutants 13, lint 7) | CI | `make ci` |
+| `make ci` wall time and CPU | half an hour on 8 cores, well inside two hours on 2 | 20.3 minutes on this 8-core machine, 152 minutes of CPU (test 59, coverage 62, proofs 15, mutants 10, lint 6); 703 checks passed | CI | `make ci` |
 
 ## Known issues
 
@@ -209,15 +209,18 @@ also in `dv/known_failures.txt`.
   (`make equiv-rx_ctrl`), which exits 1 because the unit's own layout misses
   hold at its input ports (-118.6 ps slow, -75.3 ps fast).
 - Timing closes with synthesis aiming a tenth of the period early
-  (`tools/README.rst`), and the synthesis tool's own layout estimate of the
-  small build still misses the clock by 19 ps. Synthesis margins move between
-  runs by up to about 100 ps in units that did not change: the derotator
-  showed -50.9 ps in one run, from its correction acceptance into the
-  increment adder, and that path was then restructured.
-- `make ci` takes 219 minutes of CPU, so on 2 cores it would need about
-  110 minutes, inside the two-hour limit but not well inside it. The
-  coverage step's Verilator builds (about 75 minutes of CPU, the one-antenna
-  top alone 25) are the largest part.
+  (`tools/README.rst`). The synthesis tool's own layout estimate still misses
+  the clock by 19 ps on the small build and meets it by 3 ps on the large
+  one. Synthesis margins move between runs by up to about 100 ps in units
+  that did not change: in this round the derotator showed -50.9 ps on the
+  small build (correction acceptance into the increment adder) and the
+  detector -2.1 ps on the large build (the antenna pair sums after the lag
+  products), and both paths were then restructured without a change of
+  latency.
+- `make ci` has not been run on a 2-core machine. Its CPU time (152 minutes
+  in the last run, see the measured results) gives about 80 minutes there if
+  the steps keep both cores busy, an estimate and not a measurement; the
+  coverage step's Verilator model builds are the largest single part.
 - The fine-timing correlator is about 185,000 cells per antenna, three times
   the plan's estimate.
 - Mutant rows 10 and 26 are waived as equivalent with their reasons; rows 14
