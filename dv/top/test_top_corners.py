@@ -27,12 +27,7 @@ TAIL = 300
 
 def reset_settings():
     """Register reset settings for one antenna."""
-    tp.require_model()
-    assert measure is not None, "cannot compute expected values: ck_model.measure not importable"
-    args = measure.parser("top-level corner packet", 1).parse_args([])
-    config = measure.config_from(args, num_data=NUM_DATA)
-    config.ant_mask = 1
-    return config
+    return tp.reset_config(NUM_DATA)
 
 
 def late_taps():

@@ -21,12 +21,7 @@ TAIL = 300
 
 def reset_settings():
     """Register reset timing, detector and smoothing settings for one antenna, as the EVM measurement uses."""
-    tp.require_model()
-    assert measure is not None, "cannot compute expected values: ck_model.measure not importable"
-    args = measure.parser("top-level EVM packet", 1).parse_args([])
-    config = measure.config_from(args, num_data=NUM_DATA)
-    config.ant_mask = 1
-    return config
+    return tp.reset_config(NUM_DATA)
 
 
 def evm_gap(values, ideal, sent, out_scale):

@@ -7,10 +7,10 @@ import numpy as np
 from top_env import REGS, pairs_from_samples, spread_with_gaps
 
 try:
-    from ck_model import air, channel, rx
+    from ck_model import air, channel, measure, rx
     MODEL_ERROR = None
 except ImportError as error:
-    air = channel = rx = None
+    air = channel = measure = rx = None
     MODEL_ERROR = f"reference model not importable ({error})"
 
 SIDX_MOD = 1 << 16
@@ -23,6 +23,13 @@ def require_model():
     for name in ("receive", "receive_packets", "RxConfig"):
         if not hasattr(rx, name):
             raise AssertionError(f"cannot compute expected values: ck_model.rx has no {name}")
+
+
+def reset_config(num_data):
+    """The register reset settings for one antenna, as the model's measurements take them."""
+    require_model()
+    args = measure.parser("top-level packet", 1).parse_args([])
+    return measure.config_from(args, num_data=num_data)
 
 
 def settings(num_ant, cp_long=0, num_data=4, nc=48, backoff=8, tol=16, offset=-32, length=None):

@@ -9,11 +9,11 @@ import top_packets as tp
 from top_env import MAX_CYCLES, REGS
 
 try:
-    from ck_model import air, channel, measure, rx
+    from ck_model import air, channel, rx
     from measure_frequency import increment_hz
     MODEL_ERROR = None
 except ImportError as error:
-    air = channel = measure = rx = increment_hz = None
+    air = channel = rx = increment_hz = None
     MODEL_ERROR = f"reference model not importable ({error})"
 
 SIDX_MOD = 1 << 16
@@ -43,9 +43,8 @@ def require_model():
 
 
 def measure_config(num_data):
-    """The model measurements' settings: Nc 64, back-off 1, flat seven-tap smoother."""
-    args = measure.parser("top-level targets", 1).parse_args([])
-    return measure.config_from(args, num_data=num_data)
+    """The model measurements' settings, which are the register reset values."""
+    return tp.reset_config(num_data)
 
 
 @dataclass
