@@ -9,6 +9,10 @@ rtl/ck_sine_rom.sv
 rtl/ck_sincos.sv
 rtl/ck_ram_1r1w.sv
 rtl/ck_ram_1p.sv
+rtl/ck_regs_pkg.sv
+rtl/ck_regs_settings.sv
+rtl/ck_regs_tables.sv
+rtl/ck_regs_report.sv
 rtl/ck_regs.sv
 rtl/ck_input.sv
 rtl/ck_rx_ctrl.sv

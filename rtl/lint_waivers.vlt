@@ -1,8 +1,8 @@
 `verilator_config
 
 // The register packers and field merges read one field group of a struct or word each
-lint_off -rule UNUSEDSIGNAL -file "*/ck_regs.sv" -match "*function variable*"
-lint_off -rule UNUSEDSIGNAL -file "*/ck_regs.sv" -match "*'value'*"
+lint_off -rule UNUSEDSIGNAL -file "*/ck_regs_*.sv" -match "*function variable*"
+lint_off -rule UNUSEDSIGNAL -file "*/ck_regs_*.sv" -match "*'value'*"
 
 // PPROT is ignored by the register file
 lint_off -rule UNUSEDSIGNAL -file "*/ck_regs.sv" -match "*'apb_req'[2:0]*"

@@ -1,3 +1,7 @@
 rtl/ck_pkg.sv
+rtl/ck_regs_pkg.sv
+rtl/ck_regs_settings.sv
+rtl/ck_regs_tables.sv
+rtl/ck_regs_report.sv
 rtl/ck_regs.sv
 dv/units/regs/ck_regs_tb.sv
