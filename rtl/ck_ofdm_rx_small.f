@@ -21,6 +21,8 @@ rtl/ck_detect_plateau.sv
 rtl/ck_detect_confirm.sv
 rtl/ck_detect_ctrl.sv
 rtl/ck_detect.sv
+rtl/ck_derotate_control.sv
+rtl/ck_derotate_rotate.sv
 rtl/ck_derotate.sv
 rtl/ck_timing_tree.sv
 rtl/ck_timing_corr.sv
