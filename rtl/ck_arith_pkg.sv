@@ -39,7 +39,8 @@ package ck_arith_pkg;
   endfunction
 
   // Count the rows entering a level of a tree that starts with the given rows
-  function automatic int unsigned tree_rows_at_level(input int unsigned rows, input int unsigned level);
+  function automatic int unsigned tree_rows_at_level(input int unsigned rows,
+                                                     input int unsigned level);
     int unsigned left;
     left = rows;
     for (int unsigned l = 0; l < level; l++) begin
