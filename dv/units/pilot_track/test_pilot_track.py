@@ -466,10 +466,14 @@ async def nco_loop(dut):
 @cocotb.test()
 async def slope_drift_slips(dut):
     """A linear timing drift makes the tracker slip the window one sample
-    earlier each time the filtered drift passes half a sample."""
+    earlier each time the filtered drift passes half a sample. Each slip
+    lands six windows after the symbol it was measured on."""
     rng = random.Random(SEED + 3)
     monitor, bins, qpsk, estimates = await setup(dut, rng, slip_en=1)
-    plant = Plant(rng, phase0=0.3, freq=0.0, chest_delta=0, chest_start=2, timing0=0.1, drift=0.06, cp_long=0)
+    plant = Plant(
+        rng, phase0=0.3, freq=0.0, chest_delta=0, chest_start=CHEST_LANDING, timing0=0.1, drift=0.06, cp_long=0,
+        corr_delay=LANDING_WINDOWS, slip_delay=LANDING_WINDOWS,
+    )
     settings = (DEFAULT_GAINS, 0, 1, 0, 0xF, 0)
     records, failures = await run_packet(
         dut, monitor, rng, plant, bins, qpsk, estimates, settings, 40, max_gap=12
@@ -498,13 +502,17 @@ async def reset_and_new_table(dut):
     ready."""
     rng = random.Random(SEED + 4)
     monitor, bins, qpsk, estimates = await setup(dut, rng, nco_en=1)
-    plant = Plant(rng, phase0=0.02, freq=0.002, chest_delta=0, chest_start=1, timing0=0.0, drift=0.0, cp_long=0)
+    plant = Plant(
+        rng, phase0=0.02, freq=0.002, chest_delta=0, chest_start=CHEST_LANDING, timing0=0.0, drift=0.0, cp_long=0,
+        corr_delay=LANDING_WINDOWS, slip_delay=LANDING_WINDOWS,
+    )
     settings = (DEFAULT_GAINS, 1, 0, 0, 0xF, 0)
     records, failures = await run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings, 3)
+    abandoned_tag = tag_bits(0, 3, 0, plant.slip_flag(3), plant.nco_version(3))
     for j in range(8):
         dut.pil_valid.value = 1
         dut.pil_index.value = j
-        dut.pil_tag_flat.value = tag_bits(0, 3, 0, 0, 1)
+        dut.pil_tag_flat.value = abandoned_tag
         await FallingEdge(dut.clk)
     dut.pil_valid.value = 0
     for _ in range(10):
@@ -518,7 +526,7 @@ async def reset_and_new_table(dut):
     for j in range(8, 16):
         dut.pil_valid.value = 1
         dut.pil_index.value = j
-        dut.pil_tag_flat.value = tag_bits(0, 3, 0, 0, 1)
+        dut.pil_tag_flat.value = abandoned_tag
         await FallingEdge(dut.clk)
     for j in range(16):
         dut.pil_valid.value = 1
@@ -548,7 +556,10 @@ async def reset_and_new_table(dut):
     else:
         failures.append("norm_ready did not return")
     await send_estimates(dut, estimates)
-    plant = Plant(rng, phase0=-0.03, freq=0.001, chest_delta=0, chest_start=0, timing0=0.3, drift=0.01, cp_long=0)
+    plant = Plant(
+        rng, phase0=-0.03, freq=0.001, chest_delta=0, chest_start=CHEST_LANDING, timing0=0.3, drift=0.01, cp_long=0,
+        corr_delay=LANDING_WINDOWS, slip_delay=LANDING_WINDOWS,
+    )
     more, more_failures = await run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings, 16, pkt=1)
     report(more, "after reset")
     failures += more_failures
@@ -743,19 +754,25 @@ def round_trip_delta(chest_delta, cp_long):
 @cocotb.test()
 async def correction_across_packets(dut):
     """A packet whose last symbol issues an NCO correction is followed by a
-    packet with a large estimator correction that reaches the FFT only at its
-    fifth symbol. The new packet's in-flight correction must stay the
-    estimator's delta times the period until that symbol takes it."""
+    packet with a large estimator correction that reaches the FFT only at
+    data symbol 5. The new packet's in-flight correction must stay the
+    estimator's delta times the period until that symbol takes it. The first
+    packet has six data symbols, so that its last one is the first to carry
+    its own estimator's correction and closes the loop."""
     rng = random.Random(SEED + 6)
     monitor, bins, qpsk, estimates = await setup(dut, rng, nco_en=1)
     settings_of = lambda delta: (DEFAULT_GAINS, 1, 0, 0, 0xF, delta)
 
-    # One-symbol packet that ends with a correction of its own
+    # Six-symbol packet that ends with a correction of its own
     delta_a = int(round(0.003 * 2**32 / 576))
-    plant = Plant(rng, phase0=0.1, freq=delta_a * 576 / 2**32 + 0.006, chest_delta=delta_a, chest_start=0,
-                  timing0=0.0, drift=0.0, cp_long=0)
-    records, failures = await run_packet(dut, monitor, rng, plant, bins, qpsk, estimates, settings_of(delta_a), 1)
-    if records and records[0]["correction"] is None:
+    plant = Plant(
+        rng, phase0=0.1, freq=delta_a * 576 / 2**32 + 0.006, chest_delta=delta_a, chest_start=CHEST_LANDING,
+        timing0=0.0, drift=0.0, cp_long=0, corr_delay=LANDING_WINDOWS, slip_delay=LANDING_WINDOWS,
+    )
+    records, failures = await run_packet(
+        dut, monitor, rng, plant, bins, qpsk, estimates, settings_of(delta_a), CHEST_LANDING + 1
+    )
+    if len(records) <= CHEST_LANDING or records[-1]["correction"] is None:
         failures.append("the first packet's last symbol issued no correction")
 
     # Large estimator correction whose round trip through the frequency state differs
@@ -763,15 +780,17 @@ async def correction_across_packets(dut):
     log(f"across: estimator delta {delta_b}, round trip {round_trip_delta(delta_b, 0)}")
     if round_trip_delta(delta_b, 0) == delta_b:
         failures.append("the estimator delta survives the round trip, so the test is blind")
-    plant = Plant(rng, phase0=-0.2, freq=delta_b * 576 / 2**32 + 0.002, chest_delta=delta_b, chest_start=4,
-                  timing0=0.0, drift=0.0, cp_long=0)
+    plant = Plant(
+        rng, phase0=-0.2, freq=delta_b * 576 / 2**32 + 0.002, chest_delta=delta_b, chest_start=CHEST_LANDING,
+        timing0=0.0, drift=0.0, cp_long=0, corr_delay=LANDING_WINDOWS, slip_delay=LANDING_WINDOWS,
+    )
     more, more_failures = await run_packet(
         dut, monitor, rng, plant, bins, qpsk, estimates, settings_of(delta_b), 10, pkt=1
     )
     report(records, "across first")
     report(more, "across second")
     failures += more_failures
-    if more and more[4]["correction"] is None:
+    if len(more) <= CHEST_LANDING or more[CHEST_LANDING]["correction"] is None:
         failures.append("no correction from the first symbol that carries the estimator's one")
     finish(failures)
 
