@@ -79,8 +79,8 @@ Map
    * - 0x028
      - ``TIMING0``
      - RW
-     - Staged. Bits 6:0 ``NC`` energy window (reset 60), bits 15:8
-       ``BACKOFF`` (reset 1), bits 22:16 ``TOL`` LS2 search half-width
+     - Staged. Bits 6:0 ``NC`` energy window (reset 56), bits 15:8
+       ``BACKOFF`` (reset 8), bits 22:16 ``TOL`` LS2 search half-width
        (reset 16), bits 31:24 ``LS2_PEAK_FRAC`` (reset 64).
    * - 0x02C
      - ``TIMING1``
@@ -184,12 +184,12 @@ Map
 
 The reset values are settings with which the reference model meets the
 timing target on both the two-cluster indoor profile and the dense 48-sample
-profile (``CONFIRM_FRAC`` 20, ``NC`` 60, ``BACKOFF`` 1, ``TOL`` 16,
-``SEARCH_LEN`` 480). ``NC`` stays 4 below the largest value that the commit
-check allows with ``BACKOFF`` 1, because the energy metric is flat within
-noise where a channel's tail is weak, and its maximum then lies a few positions
-before the first ISI-free one. The detector's section on the short-sequence
-confirm explains the confirm threshold. The reset smoothing windows are the
+profile (``CONFIRM_FRAC`` 20, ``NC`` 56, ``BACKOFF`` 8, ``TOL`` 16,
+``SEARCH_LEN`` 480). Fine timing places its estimate within a few positions
+of the first path, sometimes just after it, so ``BACKOFF`` 8 keeps the window
+start before the first path, and ``NC`` 56 keeps ``NC + BACKOFF`` one below
+the largest sum that the commit check allows at CP 64. The detector's
+section on the short-sequence confirm explains the confirm threshold. The reset smoothing windows are the
 default windows that the channel estimator's smoothing section of the
 arithmetic specification lists. The sets start 0x40 bytes apart, so the
 address decode takes h and j from address bits 9:6 and 5:2 of the offset from

@@ -5,8 +5,9 @@ Fine timing
 its derotated samples against the quantized long sequence, the squared
 correlations are summed over antennas into the path metric lambda, and a
 forward moving sum of lambda over Nc positions gives the energy metric S. The
-LS1 search takes the argmax of S (theta1) and of lambda (the strongest path
-p1). The LS2 search takes the argmax of S around theta1 + P (theta2). The
+LS1 search takes the last position where S comes near its maximum (theta1)
+and the argmax of lambda (the strongest path p1). The LS2 search takes the
+last position near the maximum of S around theta1 + P (theta2). The
 correlation one symbol period after the strongest path must have the opposite
 sign and enough power, which marks the frame boundary. The window starts at
 the mean of theta1 and theta2 - P, backed off into the prefix.
@@ -113,12 +114,33 @@ LS1 search
 The LS1 window is the ``search_len`` positions theta_s to
 theta_s + search_len - 1. Over it the unit finds
 
-* theta1, the position of the largest S, and
-* p1, the position of the largest lambda, with ``Fr_a(p1)`` kept per antenna
-  and lambda(p1) kept as lambda1.
+* theta1, the last position near the maximum of S (see below), and
+* p1, the position of the largest lambda, ties keeping the earliest, with
+  ``Fr_a(p1)`` kept per antenna and lambda(p1) kept as lambda1.
 
-Ties keep the earliest position in both. An empty window (``search_len`` 0)
-gives theta1 = p1 = theta_s, lambda1 = 0 and ``Fr_a(p1)`` = 0.
+An empty window (``search_len`` 0) gives theta1 = p1 = theta_s, lambda1 = 0
+and ``Fr_a(p1)`` = 0.
+
+Near the maximum
+~~~~~~~~~~~~~~~~
+
+Let M be the largest S over a search window. A position t of the window is
+near the maximum when
+
+``S(t) + floor(S(t) / 64) >= M``
+
+compared exactly (the left side fits in 31 bits). The search takes the last
+position of the window that is near the maximum. Every position where S
+equals M is near it, so a non-empty window always has one, and when S is 0
+at every position of the window the last position is taken. A scan in
+position order that keeps the running maximum, and moves to every position
+near it, ends on the same position.
+
+The energy metric is flat within noise over more positions than the
+ISI-free range wherever a channel's tail is weak, and its earliest maximum
+can then lie well before that range. The last position near the maximum
+lies within a few positions of the first path instead, so the back-off
+alone places the window.
 
 Check position
 ~~~~~~~~~~~~~~
@@ -131,8 +153,8 @@ LS2 search
 ~~~~~~~~~~
 
 Once theta1 is final the LS2 window is theta1 + P - tol to theta1 + P + tol
-(2 tol + 1 positions). theta2 is the position of the largest S in it, ties
-keeping the earliest.
+(2 tol + 1 positions). theta2 is the last position of it near the maximum
+of S over it, by the rule of the LS1 search.
 
 The settings must satisfy ``search_len <= P - Nc - 2 tol``. The last LS1
 position then lies at least Nc + 2 tol + 1 positions before the first LS2
