@@ -100,6 +100,17 @@ def energy_metric(lam, nc):
     return cumulative[nc:] - cumulative[:-nc]
 
 
+def last_near_maximum(energy):
+    """Index of the last position whose S comes within 1/64 of the window's largest S.
+
+    A position is near the maximum when S + floor(S / 64) reaches it, so an
+    all-zero window gives its last position.
+    """
+    energy = np.asarray(energy, dtype=np.int64)
+    near = np.flatnonzero(energy + (energy >> 6) >= energy.max())
+    return int(near[-1])
+
+
 def start_before_origin(start, origin):
     """LATE when the pair of the LS1 window start lies before the acquisition origin pair.
 
@@ -139,7 +150,7 @@ def fine_timing(samples, long_coef, fall, settings, late=False, origin=None):
         fr1 = [(0, 0) for _ in rounded]
     else:
         span = slice(0, settings.search_len)
-        theta1 = theta_s + int(np.argmax(energy[span]))
+        theta1 = theta_s + last_near_maximum(energy[span])
         p1 = theta_s + int(np.argmax(lam[span]))
         lambda1 = int(lam[p1 - theta_s])
         fr1 = [(int(re[p1 - theta_s]), int(im[p1 - theta_s])) for re, im in rounded]
@@ -152,7 +163,7 @@ def fine_timing(samples, long_coef, fall, settings, late=False, origin=None):
 
     # Search LS2 around theta1 + P
     low = theta1 + period - tol - theta_s
-    theta2 = theta1 + period - tol + int(np.argmax(energy[low:low + 2 * tol + 1]))
+    theta2 = theta1 + period - tol + last_near_maximum(energy[low:low + 2 * tol + 1])
 
     # Place the window between both maxima
     d = theta2 - theta1 - period
