@@ -39,6 +39,7 @@ module ck_timing
   localparam int unsigned FRAC_W = 8;
   localparam int unsigned PERIOD_W = 11;
   localparam int unsigned SEARCH_DELAY = 3;
+  localparam int unsigned NEAR_SHIFT = 6;
   localparam int unsigned DOT_W = 2 * FR_W;
   localparam int unsigned POLARITY_W = DOT_W + 2;
   localparam int unsigned PEAK_W = LAMBDA_W + FRAC_W;
@@ -285,8 +286,10 @@ module ck_timing
 
   // Search LS1 for the energy window and the strongest path
   ck_timing_argmax #(
-      .VALUE_W  (S_W),
-      .payload_t(logic)
+      .VALUE_W   (S_W),
+      .payload_t (logic),
+      .LAST_NEAR (1'b1),
+      .NEAR_SHIFT(NEAR_SHIFT)
   ) u_ls1_energy (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -328,7 +331,9 @@ module ck_timing
   ck_timing_argmax #(
       .VALUE_W     (S_W),
       .payload_t   (logic),
-      .STREAM_DELAY(SEARCH_DELAY)
+      .STREAM_DELAY(SEARCH_DELAY),
+      .LAST_NEAR   (1'b1),
+      .NEAR_SHIFT  (NEAR_SHIFT)
   ) u_ls2_energy (
       .clk         (clk),
       .rst_n       (rst_n),

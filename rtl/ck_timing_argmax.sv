@@ -5,7 +5,9 @@ module ck_timing_argmax
 #(
     parameter int unsigned VALUE_W      = 31,
     parameter type         payload_t    = logic,
-    parameter int unsigned STREAM_DELAY = 0
+    parameter int unsigned STREAM_DELAY = 0,
+    parameter bit          LAST_NEAR    = 1'b0,
+    parameter int unsigned NEAR_SHIFT   = 6
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -44,8 +46,8 @@ module ck_timing_argmax
   logic                                pick_valid;
   logic                                pick_end;
   logic     [VALUE_W-1:0]              pick_value;
-  logic     [ SIDX_W-1:0]              pick_pos;
-  payload_t                            pick_payload;
+  logic                                pick_even;
+  logic                                max_rises;
   logic                                found;
   logic     [VALUE_W-1:0]              found_value;
   logic     [ SIDX_W-1:0]              found_pos;
@@ -118,18 +120,12 @@ module ck_timing_argmax
     order_end <= !beyond[SIDX_W-1];
   end
 
-  // Pick the pair's candidate
+  // Pick the pair's larger value
   // The even position wins a tie because it is earlier.
+  assign pick_even = order_inside[0] && (!order_inside[1] || order_even_first);
+
   always_ff @(posedge clk) begin
-    if (order_inside[0] && (!order_inside[1] || order_even_first)) begin
-      pick_value <= order_value[0];
-      pick_pos <= {order_pidx, 1'b0};
-      pick_payload <= order_payload[0];
-    end else begin
-      pick_value <= order_value[1];
-      pick_pos <= {order_pidx, 1'b1};
-      pick_payload <= order_payload[1];
-    end
+    pick_value <= pick_even ? order_value[0] : order_value[1];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -144,8 +140,7 @@ module ck_timing_argmax
     end
   end
 
-  // Keep the best candidate
-  // Only a strictly larger value replaces the best, so ties keep the earliest position.
+  // Track the search state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       found <= 1'b0;
@@ -163,11 +158,111 @@ module ck_timing_argmax
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (armed && pick_valid && (!found || pick_value > found_value)) begin
-      found_value <= pick_value;
-      found_pos <= pick_pos;
-      found_payload <= pick_payload;
+  assign max_rises = !found || pick_value > found_value;
+
+  if (LAST_NEAR) begin : g_last_near
+    localparam int unsigned NEAR_W = VALUE_W + 1;
+
+    logic     [       1:0][NEAR_W-1:0] order_near;
+    logic     [       1:0]             pick_inside;
+    logic     [       1:0][NEAR_W-1:0] pick_near;
+    logic                              pick_odd_over_even;
+    logic     [PIDX_W-1:0]             pick_pidx;
+    payload_t [       1:0]             pick_payload;
+    logic                              odd_near;
+    logic                              even_near;
+
+    // Raise each value by its 1/64 share
+    always_ff @(posedge clk) begin
+      for (int r = 0; r < 2; r++) begin
+        order_near[r] <= NEAR_W'(stream_value[r]) + NEAR_W'(stream_value[r] >> NEAR_SHIFT);
+      end
+    end
+
+    // Keep both positions of the pair
+    // Without an even position in the window the odd one only has to reach the running maximum.
+    always_ff @(posedge clk) begin
+      pick_inside <= order_inside;
+      pick_near <= order_near;
+      pick_odd_over_even <= !order_inside[0] || order_near[1] >= NEAR_W'(order_value[0]);
+      pick_pidx <= order_pidx;
+      pick_payload <= order_payload;
+    end
+
+    // Test both positions against the running maximum
+    assign odd_near = pick_inside[1] && pick_odd_over_even
+        && (!found || pick_near[1] >= NEAR_W'(found_value));
+    assign even_near = pick_inside[0] && (!found || pick_near[0] >= NEAR_W'(found_value));
+
+    // Keep the maximum and move to the last position near it
+    always_ff @(posedge clk) begin
+      if (armed && pick_valid) begin
+        if (max_rises) begin
+          found_value <= pick_value;
+        end
+        if (odd_near) begin
+          found_pos <= {pick_pidx, 1'b1};
+          found_payload <= pick_payload[1];
+        end else if (even_near) begin
+          found_pos <= {pick_pidx, 1'b0};
+          found_payload <= pick_payload[0];
+        end
+      end
+    end
+
+`ifndef SYNTHESIS
+    logic [NEAR_W-1:0] kept_near;
+    logic [SIDX_W-1:0] kept_pos;
+    logic [SIDX_W-1:0] kept_step;
+    logic              kept_before;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        kept_before <= 1'b0;
+      end else begin
+        kept_before <= found && armed;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      kept_pos <= found_pos;
+      if (armed && pick_valid) begin
+        if (odd_near) begin
+          kept_near <= pick_near[1];
+        end else if (even_near) begin
+          kept_near <= pick_near[0];
+        end
+      end
+    end
+
+    assign kept_step = found_pos - kept_pos;
+
+    a_kept_near :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        found && armed |-> kept_near >= NEAR_W'(found_value))
+    else $error("ck_timing_argmax: kept position is not near the maximum");
+
+    a_kept_advances :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        found && armed && kept_before |-> !kept_step[SIDX_W-1])
+    else $error("ck_timing_argmax: kept position moved back");
+`endif
+  end else begin : g_earliest
+    logic     [SIDX_W-1:0] pick_pos;
+    payload_t              pick_payload;
+
+    always_ff @(posedge clk) begin
+      pick_pos <= {order_pidx, !pick_even};
+      pick_payload <= pick_even ? order_payload[0] : order_payload[1];
+    end
+
+    // Only a strictly larger value replaces the best, so ties keep the earliest position
+    always_ff @(posedge clk) begin
+      if (armed && pick_valid && max_rises) begin
+        found_value <= pick_value;
+        found_pos <= pick_pos;
+        found_payload <= pick_payload;
+      end
     end
   end
 
