@@ -24,8 +24,8 @@ module ck_regs_settings
   // Reset values, the settings that met the timing target in the model
   localparam logic [SYM_CNT_W-1:0] RESET_NUM_DATA = 10'd8;
   localparam logic [FFT_LOG2-1:0] RESET_FFT_SHIFT = 9'h155;
-  localparam logic [6:0] RESET_NC = 7'd60;
-  localparam logic [7:0] RESET_BACKOFF = 8'd1;
+  localparam logic [6:0] RESET_NC = 7'd56;
+  localparam logic [7:0] RESET_BACKOFF = 8'd8;
   localparam logic [6:0] RESET_TOL = 7'd16;
   localparam logic [7:0] RESET_LS2_PEAK_FRAC = 8'd64;
   localparam logic signed [11:0] RESET_SEARCH_OFFSET = -12'sd32;

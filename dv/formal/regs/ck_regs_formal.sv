@@ -117,7 +117,7 @@ module ck_regs_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pkt_shadow <= {6'd0, 10'd8, 8'd0, 4'(BUILT_ANTENNAS), 4'd0};
-      timing0_shadow <= {8'd64, 1'b0, 7'd16, 8'd1, 1'b0, 7'd60};
+      timing0_shadow <= {8'd64, 1'b0, 7'd16, 8'd8, 1'b0, 7'd56};
       timing1_shadow <= {6'd0, 10'd480, 4'd0, 12'hFE0};
     end else if (write) begin
       if (apb_req.paddr == ADDR_PKT) begin
