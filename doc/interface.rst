@@ -178,6 +178,35 @@ partially written symbol is removed (it was never visible), the rest of the
 packet is discarded, the sticky ``DROP`` status bit is set and the drop
 counter counts the packet. The next packet is received normally.
 
+Alignment overrun
+~~~~~~~~~~~~~~~~~
+
+Derotated samples wait in the alignment buffer until the framer reads their
+FFT windows. With the settings that the commit check accepts, the buffer
+holds the longest packet (1,023 data symbols) at a sampling offset of 40 ppm
+with margin, as the framer section of the arithmetic specification derives.
+At a larger sampling offset the window slips can push the windows
+of a long packet so far behind the input that the buffer would overwrite
+samples of a window not yet read. The framer detects this before any such
+sample is overwritten and cuts the packet:
+
+* no further window of the packet is issued, and the units below finish the
+  windows already issued,
+* every data symbol of those windows is delivered, and the last beat of the
+  last one is marked with ``m_axis_tuser`` bit 2 (early end) and carries no
+  bit 1,
+* the sticky ``ALIGN_OVERRUN`` status bit is set and the alignment overrun
+  counter counts the packet.
+
+A packet that is cut before its first data window was issued puts nothing
+on the stream, and ``EARLY_END_LOST`` is set as well. If the symbol buffer
+has already dropped the packet, the stream shows that drop only and
+``ALIGN_OVERRUN`` is still reported. A cut packet does not count as
+received (no ``PKT_DONE``), and it sets neither ``DROP`` nor the drop
+counter. The packet sequencer is not affected: it re-arms when the cut
+packet's last sample has entered, as for any packet, and the next packet is
+received normally.
+
 Early end
 ~~~~~~~~~
 
@@ -271,6 +300,11 @@ Errors
      - the partial symbol is removed, the rest of the packet discarded, early
        end marked under the rule above
      - sticky ``DROP``, drop counter
+   * - The alignment buffer would overwrite a sample of a window not yet
+       read
+     - the packet is cut, its issued data symbols are delivered and the last
+       is marked as the early end
+     - sticky ``ALIGN_OVERRUN``, alignment overrun counter
    * - FFT stage saturation
      - saturate and continue
      - sticky ``FFT_OVF``
@@ -319,5 +353,20 @@ Requests that meet
    * - A slip request and the abort that clearing ``ENABLE`` causes
      - The slip is discarded. The abort deactivates the packet records in
        that cycle, no ``slip_ack`` is given and no window moves.
+   * - An alignment overrun and the abort that clearing ``ENABLE`` causes
+     - The abort wins. The packet is not cut and nothing is reported. An
+       overrun in an earlier cycle is reported, and the stream ends under
+       the rule for a disabled receiver.
+   * - An alignment overrun and a slip request of the same packet
+     - The slip is discarded and gets no ``slip_ack``. A slip of the other
+       packet is accepted as usual.
+   * - An alignment overrun of one packet while the next packet is acquired
+       or already decided
+     - Only the overrunning packet is cut. The other is acquired and issued
+       as usual. If both packets overrun in the same cycle, both are cut,
+       and ``ALIGN_OVERRUN`` and its counter take it as one event.
+   * - An alignment overrun of a packet that the symbol buffer has dropped
+     - The stream shows the drop only. ``DROP`` and ``ALIGN_OVERRUN`` are
+       both set and both counters count the packet.
    * - A table write while enabled
      - Refused with ``pslverr``; the table is unchanged.

@@ -94,7 +94,10 @@ Alignment buffer and framer (``ck_align_buffer``, ``ck_framer``)
    for the whole window. It accepts ``slip_valid`` with ``ck_slip_req_t``,
    which moves the sixth window after the window it was measured on,
    acknowledges each slip it accepts on ``slip_ack``, and emits ``pkt_done``
-   with the packet bit after the last window of a packet.
+   with the packet bit after the last window of a packet. It cuts a packet
+   whose next window the write side is about to overwrite and reports it on
+   ``cut`` and ``cut_data``, and the top level then ends that packet at the
+   symbol buffer.
 
 FFT (``ck_fft``, one per antenna)
    Takes windows as the framer emits them and runs every cycle, so a symbol

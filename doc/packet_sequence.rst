@@ -156,6 +156,17 @@ a sync failure gives its bit to the next packet, because it never issued a
 window. The slot of a packet whose windows are still being issued is
 therefore never overwritten.
 
+Cut packet
+----------
+
+When the alignment buffer would overwrite samples that a packet still needs,
+the framer cuts the packet and issues none of its remaining windows. The
+sequencer does not take part. It stays in run until the packet's last sample
+has entered, re-arms at ``R`` as for any packet, and counts only the slips
+that the framer acknowledged before the cut. The detector therefore resumes
+its search after the cut packet's samples, and the next packet is received
+normally.
+
 Enable cleared
 --------------
 

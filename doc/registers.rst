@@ -232,6 +232,10 @@ Status bits
    * - 8
      - ``DETECT``
      - The detector triggers.
+   * - 9
+     - ``ALIGN_OVERRUN``
+     - The framer cuts a packet because the alignment buffer would overwrite
+       a sample that the packet still needs.
 
 Counters
 --------
@@ -253,11 +257,13 @@ Counters
      - Dropped packets
    * - 5
      - Valid mismatches
+   * - 6
+     - Alignment overruns (cycles in which at least one packet is cut)
    * - 8 + a
      - Saturated sample cycles of antenna a (reads 0 for an antenna that the
        build lacks)
 
-Counters 6 and 7 are not mapped.
+Counter 7 is not mapped.
 
 Codes
 -----
@@ -281,6 +287,8 @@ for CP 64 and 640 for CP 128.
 - ``NC`` is 1 to 64 and ``TOL`` at most 64.
 - ``NC + BACKOFF`` is at most CP + 1.
 - ``SEARCH_LEN`` is at least 1 and at most P - ``NC`` - 2 ``TOL``.
+- ``SEARCH_LEN + BACKOFF + TOL`` is at most P, which keeps the alignment
+  buffer's margin for window slips.
 - ``SEARCH_OFFSET`` is -256 to 255.
 
 Setting ``ENABLE`` is refused with ``CFG_ERR`` unless every pilot lies on a

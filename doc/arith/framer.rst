@@ -48,14 +48,17 @@ Capacity check
    ``keep_pidx``. An assertion fails when a write finds ``rot_pidx -
    keep_pidx`` at or above 1,024 while ``keep_valid`` is high, that is when
    the write side would overwrite a pair that the framer has not yet read.
+   The framer cuts a packet before that can happen (see the overrun rule
+   below), so the assertion never fires.
+
    While the framer issues a packet, the distance between the write side and
    the next window does not grow, because a window leaves at most once every
    ``P / 2`` cycles while the input delivers at most ``P`` samples in that
    time (see the issue rule below). The distance is therefore largest when the
    LS1 window is first read. After that it grows by one sample with every
-   early slip, and by one pair whenever an accepted slip holds a window that
-   was due in the next cycle, because that issue and every later one leave a
-   cycle later. Input gaps only shorten it.
+   early slip, and by one pair whenever an accepted slip or a decision holds
+   a window that was due in the next cycle, because that issue and every
+   later one leave a cycle later. Input gaps only shorten it.
 
    The decision comes 24 cycles after pair ``m_C = floor((p1 + P) / 2) +
    256`` enters or 32 cycles after ``m_S``, whichever is later (see the
@@ -63,25 +66,34 @@ Capacity check
    decision and read from the cycle after its issue. Without input gaps the
    pair written while pair ``s_0 >> 1`` is read is ``m_C + 27``, with ``s_0 =
    theta1 + floor(d / 2) - backoff``. The distance is largest when ``p1`` lies
-   far after ``theta1`` and the back-off is large. The commit check allows
-   ``p1 - theta1`` up to ``search_len - 1 = P - Nc - 2 tol - 1`` and
-   ``Nc + backoff`` up to ``CP + 1``. With Nc 1 the energy metric equals the
-   path metric, so ``theta1`` and ``p1`` are the same position. The worst
-   accepted case is therefore CP 128, Nc 2, back-off 127, tolerance 0 and
-   search length 638, with ``theta1`` at the first position of the search and
-   ``p1`` at its last. The LS1 window then starts at ``theta1 - 127`` and the
-   distance at its first read is 985 pairs for either parity of ``theta1``.
-   The bound through ``m_S`` is never larger, at most 724 pairs (Nc 1,
-   back-off 128, tolerance 64 and ``d = -64``).
+   far after ``theta1``, ``d`` is negative and the back-off is large. The
+   commit check allows ``p1 - theta1`` up to ``search_len - 1``, ``d`` down
+   to ``-tol`` and ``search_len + backoff + tol`` up to ``P``, so the
+   distance at the first read is at most ``P + 283`` pairs, which is 923 at
+   CP 128 and 859 at CP 64. One accepted case that reaches 923 is CP 128,
+   Nc 2, back-off 127, tolerance 0 and search length 513, with ``theta1`` at
+   the first position of the search, ``p1`` at its last and ``theta1`` even
+   (922 when ``theta1`` is odd). The bound through ``m_S`` is never larger,
+   at most 724 pairs. A packet that follows another directly can have its LS1
+   window held behind the previous packet's last window by the spacing rule.
+   When it starts after the previous packet's last sample, its distance then
+   stays several hundred pairs below that of the previous packet's last
+   window, because its LS1 window lies more than the short section (1,024
+   samples) after that sample. The overrun rule covers any other case.
 
-   The remaining 38 pairs absorb 76 early slips of one packet, or 77 when the
-   LS1 window starts at an odd sample. If every early slip also holds an
-   issue, each costs one and a half pairs and only 25 fit. At a sampling
-   offset ``r`` a packet at CP 128 slips about once every ``1 / (640 r)``
-   symbols, but at most once every six windows. The longest packet (1,023
-   data symbols) at 40 ppm slips about 26 times. It exceeds 76 early slips
-   above about 116 ppm, and a packet of 460 data symbols does so above about
-   260 ppm. The assertion then fails.
+   The overrun rule lets a window be read up to 1,022 pairs behind the write
+   side. Above 923 pairs this leaves 99, of which one is kept for the hold
+   that the next packet's decision can cause. A slip of either direction
+   costs at most one and a half pairs when it holds an issue and at most
+   half a pair when it does not. At CP 128 the buffer therefore absorbs 65
+   slips of one packet even if every slip holds an issue (66 when the LS1
+   window starts at an even sample), and at CP 64 it absorbs 108. A packet
+   takes fewer than 170 slips at one every six windows, so slips that hold
+   no issue never fill the buffer. At a sampling offset ``r`` a packet at CP
+   128 slips about once every ``1 / (640 r)`` symbols. The longest packet
+   (1,023 data symbols) at 40 ppm slips about 26 times. It reaches 65 slips
+   above about 99 ppm at CP 128 and 108 slips above about 183 ppm at CP 64.
+   Beyond that the framer cuts the packet.
 
 Framer
 ------
@@ -92,8 +104,9 @@ a fine-timing decision with ``dec_ok`` set arrives for its packet bit
 sample ``s`` of the next window, the number of windows already issued ``k``,
 the windows still to come, and the pending slip flag. The record of the head
 packet is the one being issued. The head moves to the other packet bit when
-the head's last window is issued, and it is set to ``dec_pkt`` by a decision
-that arrives while the head record is inactive.
+the head's last window is issued or the head packet is cut (see the overrun
+rule), and it is set to ``dec_pkt`` by a decision that arrives while the head
+record is inactive.
 
 Decision
    ``dec_valid`` with ``dec_ok`` set in cycle ``d`` sets ``s = dec_start_sidx``
@@ -126,7 +139,8 @@ Issue rule
       that window's packet. After reset there is no previous window,
    #. no decision with ``dec_ok`` set and no accepted slip request arrived in
       cycle ``I - 1``,
-   #. ``seq_abort`` is low in cycle ``I``.
+   #. ``seq_abort`` is low in cycle ``I``,
+   #. the head packet does not overrun in cycle ``I``.
 
    The spacing rule keeps the cadence of the units below at one window every
    ``P / 2`` cycles or slower, so a backlog after the decision or after an
@@ -177,6 +191,7 @@ Tag
 End of packet
    ``pkt_done`` is high with ``pkt_done_pkt`` in cycle ``I + 260`` of every
    window whose tag has ``last`` set, the cycle after its last ``win_valid``.
+   A packet that is cut never issues that window and gets no ``pkt_done``.
 
 Slip requests
    A request ``slip_valid`` with ``slip_req`` (``pkt``, ``late``) and
@@ -184,10 +199,10 @@ Slip requests
    packet and moves window ``T = slip_win + 6``. At the top level
    ``slip_win`` is ``2 + index`` of the ``trk_tag`` that the pilot tracker
    presents with ``trk_valid`` in the same cycle. The request is accepted when
-   the record of ``slip_req.pkt`` is active in cycle ``t`` and ``T`` is at
-   most ``num_data + 1``. Otherwise it is discarded, which covers requests
-   whose window lies beyond the packet's last window and requests before the
-   decision. An accepted request moves window ``T`` of its packet, and with
+   the record of ``slip_req.pkt`` is active in cycle ``t``, that packet does
+   not overrun in cycle ``t``, and ``T`` is at most ``num_data + 1``.
+   Otherwise it is discarded, which covers requests whose window lies beyond
+   the packet's last window and requests before the decision. An accepted request moves window ``T`` of its packet, and with
    it every later window, one sample later when ``late`` is 1 and one sample
    earlier when it is 0. The framer answers every accepted request with
    ``slip_ack``, ``slip_ack_req`` and ``slip_ack_win = T`` in cycle ``t + 1``.
@@ -214,8 +229,80 @@ Abort
    ``seq_abort`` in cycle ``t`` deactivates both records and clears their slip
    flags. No window is issued in cycle ``t`` or later. A slip request in cycle
    ``t`` is discarded, so it gets no ``slip_ack`` in cycle ``t + 1`` and moves
-   no window of any packet. A window already issued completes its 256 cycles
-   and its ``pkt_done``, so the FFT always receives whole windows.
+   no window of any packet. No packet overruns in cycle ``t``, so the abort
+   takes precedence over a cut in the same cycle. A window already issued
+   completes its 256 cycles and its ``pkt_done``, so the FFT always receives
+   whole windows.
+
+Overrun
+   The lead of an active record in a cycle is ``wr_next_pidx - (h >> 1)``,
+   taken as a signed 15-bit number, where ``h`` is the start that the record
+   holds for its next window in that cycle. ``h`` is ``dec_start_sidx`` from
+   the cycle after the decision and grows by the packet's ``P`` at the end of
+   each cycle in which a window of the packet is issued. An accepted slip
+   moves ``h`` by its sample at the end of the cycle after the later of its
+   acceptance and the issue of window ``T - 1``, so ``h`` equals ``s_k`` of
+   the next window ``k`` from then on. Packet ``p`` overruns in cycle ``t``
+   when all of the following hold:
+
+   #. the record of ``p`` is active in cycles ``t - 1`` and ``t``,
+   #. no window of ``p`` was issued in cycle ``t - 1``,
+   #. the lead of ``p`` in cycle ``t - 1`` was 1,021 or more,
+   #. ``seq_abort`` is low in cycle ``t``.
+
+   The framer then cuts the packet. It issues no window of ``p`` in cycle
+   ``t`` or later and discards a slip request for ``p`` in cycle ``t``, which
+   gets no ``slip_ack``. At the end of cycle ``t`` the record of ``p`` becomes
+   inactive and its waiting slip is cleared. If ``p`` is the head, the head
+   moves to the other packet bit. The record of the other packet bit is not
+   affected, so a packet whose decision arrived while ``p`` was still being
+   issued is issued as usual, and so is a later one. A window of ``p``
+   already issued completes its 256 cycles.
+
+   In cycle ``t + 1`` the framer strobes ``cut[p]`` and holds in
+   ``cut_data[p]`` the number of data windows of ``p`` that it issued, which
+   is ``k - 2`` after ``k`` windows, or 0 when ``k`` is at most 2. Both
+   packets can be cut in the same cycle.
+
+   The lead of a record grows by at most two pairs a cycle, one for a write
+   and one for an early slip that moves its start. A packet is therefore cut
+   while its lead is at most 1,023, before the write side reaches any pair
+   it still needs. A window is issued only while its lead was at most 1,020
+   in the cycle before, so it is read at most 1,022 pairs behind the write
+   side, or 1,023 when a slip moved its start in the cycle before its issue.
+   Without input gaps a packet is never cut while each of its windows would
+   be read at most 1,022 pairs behind the write side.
+
+   A decision must arrive while its LS1 window's first pair is less than
+   1,021 pairs behind the write side, that is ``wr_next_pidx -
+   (dec_start_sidx >> 1)`` below 1,021 in the decision cycle. With the
+   decision latency of fine timing and the commit check it is at most 920. An assertion
+   checks this, and a further assertion checks that the write side never
+   passes a pair that an active record or the window being read still needs.
+
+Cut packets below the framer
+   The windows of a cut packet that were issued run through the units below
+   as usual, and the top level then ends the packet at the symbol buffer.
+   For each packet bit it counts the data symbols that the equalizer
+   delivers, that is the beats with ``last`` set, from 0 at the packet's
+   beat with ``pkt_first``. After ``cut[p]`` with ``cut_data[p]`` of ``n``
+   above 0, it holds the symbol buffer's ``enable`` input low for one cycle,
+   the cycle after the equalizer's beat that ends the packet's ``n``-th data
+   symbol. The symbol buffer then ends the packet under its early-end rule:
+   that beat is its newest committed beat and still in the buffer, so it is
+   marked as the early end. If the symbol buffer has already dropped the
+   packet, it has no packet open in that cycle and nothing changes. After
+   ``cut[p]`` with ``cut_data[p]`` of 0, no beat of the packet reaches the
+   stream, and the top level reports the lost early-end mark
+   (``EARLY_END_LOST``) with the cut. A pending end is forgotten on
+   ``seq_abort``, also in the cycle of the strobe, and on reset, because the
+   symbol buffer closes the packet itself when enable is cleared.
+
+   The cut comes within about ``P / 2`` cycles of the issue of the packet's
+   last issued window, which is far earlier than the equalizer delivers that
+   window's last beat. The equalizer leaves a gap of at least 80 cycles
+   between the passes of two symbols, so no beat arrives in the cycle in
+   which the symbol buffer's enable is held low. Assertions check both.
 
 Packet sequencer
 ----------------
@@ -310,6 +397,8 @@ Latencies
      - ``slip_ack`` in ``t + 1``, next issue no earlier than ``t + 2``
    * - last window issued in cycle ``I``
      - ``pkt_done`` in ``I + 260``
+   * - lead of 1,021 or more in cycle ``t - 1``
+     - packet cut in ``t``, ``cut`` in ``t + 1``
    * - sample cycle carrying sample ``R - 1``
      - ``rearm`` and ``agc_release`` two cycles later
 
@@ -372,6 +461,10 @@ Ports
    * - ``pkt_done``, ``pkt_done_pkt``
      - out
      - the packet's last window has been delivered
+   * - ``cut[1:0]``, ``cut_data[1:0]``
+     - out
+     - strobe for each packet bit whose packet was cut, and the number of
+       its data windows issued (10 bits each)
 
 .. list-table:: ``ck_rx_ctrl``
    :header-rows: 1
