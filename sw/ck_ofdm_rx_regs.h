@@ -37,7 +37,8 @@
 #define CK_STATUS_PKT_DONE        0x00000040u
 #define CK_STATUS_FALSE_TRIG      0x00000080u
 #define CK_STATUS_DETECT          0x00000100u
-#define CK_STATUS_ALL             0x000001FFu
+#define CK_STATUS_ALIGN_OVERRUN   0x00000200u
+#define CK_STATUS_ALL             0x000003FFu
 
 /* Staged packet settings */
 #define CK_REG_PKT                0x020u
@@ -122,6 +123,7 @@
 #define CK_CNT_PACKET             3u
 #define CK_CNT_DROP               4u
 #define CK_CNT_MISMATCH           5u
+#define CK_CNT_ALIGN_OVERRUN      6u
 #define CK_CNT_SAT(a)             (8u + (a))
 #define CK_REG_CNT(n)             (0x140u + 4u * (n))
 

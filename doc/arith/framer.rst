@@ -87,13 +87,16 @@ Capacity check
    costs at most one and a half pairs when it holds an issue and at most
    half a pair when it does not. At CP 128 the buffer therefore absorbs 65
    slips of one packet even if every slip holds an issue (66 when the LS1
-   window starts at an even sample), and at CP 64 it absorbs 108. A packet
-   takes fewer than 170 slips at one every six windows, so slips that hold
-   no issue never fill the buffer. At a sampling offset ``r`` a packet at CP
-   128 slips about once every ``1 / (640 r)`` symbols. The longest packet
-   (1,023 data symbols) at 40 ppm slips about 26 times. It reaches 65 slips
-   above about 99 ppm at CP 128 and 108 slips above about 183 ppm at CP 64.
-   Beyond that the framer cuts the packet.
+   window starts at an even sample), and at CP 64 it absorbs 108. At a
+   sampling offset ``r`` a packet at CP 128 slips about once every ``1 / (640
+   r)`` symbols. The longest packet (1,023 data symbols) at 40 ppm slips
+   about 26 times. It reaches 65 slips above about 99 ppm at CP 128, and 108
+   slips above about 183 ppm at CP 64. Only then can the framer cut it, and
+   only if its slips hold issues. Whether a slip holds an issue depends on
+   the cycle in which the pilot tracker sends it, which the pilot table
+   decides. Slips that hold no issue never fill the buffer, because at least
+   198 of them would be needed and a packet takes at most 169 at one every
+   six windows.
 
 Framer
 ------
