@@ -56,8 +56,8 @@ Capacity check
    ``P / 2`` cycles while the input delivers at most ``P`` samples in that
    time (see the issue rule below). The distance is therefore largest when the
    LS1 window is first read. After that it grows by one sample with every
-   early slip, and by one pair whenever an accepted slip or a decision holds
-   a window that was due in the next cycle, because that issue and every
+   early slip, and by one pair whenever an accepted slip, a decision or the
+   cut of the other packet holds a window that was due in the next cycle, because that issue and every
    later one leave a cycle later. Input gaps only shorten it.
 
    The decision comes 24 cycles after pair ``m_C = floor((p1 + P) / 2) +
@@ -140,8 +140,8 @@ Issue rule
    #. ``I`` is at least ``I_prev + P_prev / 2``, where ``I_prev`` is the issue
       cycle of the previous window of any packet and ``P_prev`` the period of
       that window's packet. After reset there is no previous window,
-   #. no decision with ``dec_ok`` set and no accepted slip request arrived in
-      cycle ``I - 1``,
+   #. no decision with ``dec_ok`` set and no accepted slip request arrived,
+      and no packet was cut, in cycle ``I - 1``,
    #. ``seq_abort`` is low in cycle ``I``,
    #. the head packet does not overrun in cycle ``I``.
 
@@ -259,7 +259,9 @@ Overrun
    inactive and its waiting slip is cleared. If ``p`` is the head, the head
    moves to the other packet bit. The record of the other packet bit is not
    affected, so a packet whose decision arrived while ``p`` was still being
-   issued is issued as usual, and so is a later one. A window of ``p``
+   issued is issued as usual, and so is a later one. The cut holds every
+   issue in cycle ``t + 1`` (issue rule 4), so the other packet's next window
+   leaves in cycle ``t + 2`` at the earliest. A window of ``p``
    already issued completes its 256 cycles.
 
    In cycle ``t + 1`` the framer strobes ``cut[p]`` and holds in
