@@ -4,7 +4,7 @@ module ck_align_buffer
   import ck_pkg::*;
 #(
     parameter ck_cfg_t CFG = CK_CFG_BUILD,
-    parameter int unsigned DEPTH = 1024
+    parameter int unsigned DEPTH = ALIGN_DEPTH
 ) (
     input logic clk,
     input logic rst_n,

@@ -39,7 +39,10 @@ module ck_framer
     output tag_t                             win_tag,
 
     output logic pkt_done,
-    output logic pkt_done_pkt
+    output logic pkt_done_pkt,
+
+    output logic [1:0]                cut,
+    output logic [1:0][SYM_CNT_W-1:0] cut_data
 );
 
   localparam int unsigned NUM_PKT = 2;
@@ -51,6 +54,8 @@ module ck_framer
   localparam logic [SIDX_W-1:0] ONE_SAMPLE = SIDX_W'(1'b1);
   localparam logic [WIN_CNT_W-1:0] DATA_FIRST_COUNT = WIN_CNT_W'(2'd2);
   localparam logic [WIN_CNT_W-1:0] SLIP_DISTANCE = WIN_CNT_W'(3'd6);
+  localparam logic [PIDX_W-1:0] CUT_LEAD = PIDX_W'(ALIGN_CUT_LEAD);
+  localparam logic [PIDX_W-1:0] NEEDED_SPAN = PIDX_W'(ALIGN_DEPTH);
 
   // Packet records
   logic           [    NUM_PKT-1:0]                rec_active_q;
@@ -80,6 +85,12 @@ module ck_framer
   logic           [    NUM_PKT-1:0][   SIDX_W-1:0] rec_slip_start;
   logic           [    NUM_PKT-1:0][   PIDX_W-1:0] rec_lead;
   logic           [    NUM_PKT-1:0]                rec_present;
+
+  // Overrun control
+  logic           [    NUM_PKT-1:0]                rec_far;
+  logic           [    NUM_PKT-1:0]                over_q;
+  logic           [    NUM_PKT-1:0]                cut_now;
+  logic           [    NUM_PKT-1:0][SYM_CNT_W-1:0] rec_data_issued;
 
   // Window read
   logic                                            reading_q;
@@ -118,9 +129,33 @@ module ck_framer
     end
   end
 
+  // Find records whose next window the write side is about to reach
+  // The flag is registered and acts a cycle later, so the threshold leaves room for two more
+  // pairs of lead: one write and one early slip that moves the start back.
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PKT; p++) begin
+      rec_far[p] = !rec_lead[p][PIDX_W-1] && rec_lead[p] >= CUT_LEAD;
+      cut_now[p] = over_q[p] && rec_active_q[p] && !seq_abort;
+      rec_data_issued[p] = rec_count_q[p] > DATA_FIRST_COUNT
+          ? SYM_CNT_W'(rec_count_q[p] - DATA_FIRST_COUNT) : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      over_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PKT; p++) begin
+        over_q[p] <= rec_active_q[p] && rec_far[p] && !(issue && head_q == p[0]);
+      end
+    end
+  end
+
   // Decide the issue
+  // A cut that moves the head leaves present_q describing the old head for one cycle, so the
+  // cut holds the issue like a decision or a slip does.
   assign issue = rec_active_q[head_q] && present_q && gap_q == '0 && !changed_q && !reading_q
-      && !seq_abort;
+      && !seq_abort && !over_q[head_q];
   assign issue_last = issue && rec_left_q[head_q] == '0;
 
   // Accept decisions and slips
@@ -128,7 +163,7 @@ module ck_framer
   // does not depend on when the request arrives. It waits in the record until that window is next.
   assign dec_take = dec_valid && dec_ok && !seq_abort && !rec_active_q[dec_pkt];
   assign slip_target = slip_win + SLIP_DISTANCE;
-  assign slip_take = slip_valid && !seq_abort && rec_active_q[slip_req.pkt]
+  assign slip_take = slip_valid && !seq_abort && rec_active_q[slip_req.pkt] && !over_q[slip_req.pkt]
       && slip_target <= WIN_CNT_W'(ctx_slots[slip_req.pkt].num_data) + WIN_CNT_W'(1'b1);
 
   // Step each record by one period, or move its next window by a due slip
@@ -155,6 +190,10 @@ module ck_framer
     end else begin
       for (int unsigned p = 0; p < NUM_PKT; p++) begin
         if (seq_abort) begin
+          rec_active_q[p] <= 1'b0;
+          rec_slip_q[p]   <= 1'b0;
+          rec_pend_q[p]   <= 1'b0;
+        end else if (cut_now[p]) begin
           rec_active_q[p] <= 1'b0;
           rec_slip_q[p]   <= 1'b0;
           rec_pend_q[p]   <= 1'b0;
@@ -191,7 +230,7 @@ module ck_framer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q <= 1'b0;
-    end else if (issue_last) begin
+    end else if (issue_last || cut_now[head_q]) begin
       head_q <= !head_q;
     end else if (dec_take && !rec_active_q[head_q]) begin
       head_q <= dec_pkt;
@@ -206,7 +245,7 @@ module ck_framer
       gap_q     <= '0;
     end else begin
       present_q <= rec_present[head_q];
-      changed_q <= (dec_valid && dec_ok) || slip_take;
+      changed_q <= (dec_valid && dec_ok) || slip_take || |cut_now;
       if (issue) begin
         gap_q <= half_period(ctx_slots[head_q].cp_long) - GAP_W'(1'b1);
       end else if (gap_q != '0) begin
@@ -332,6 +371,21 @@ module ck_framer
     end
   end
 
+  // Report cut packets
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut      <= '0;
+      cut_data <= '0;
+    end else begin
+      cut <= cut_now;
+      for (int unsigned p = 0; p < NUM_PKT; p++) begin
+        if (cut_now[p]) begin
+          cut_data[p] <= rec_data_issued[p];
+        end
+      end
+    end
+  end
+
   // Acknowledge accepted slips
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -422,8 +476,38 @@ module ck_framer
   else $error("ck_framer: packet end without a last window");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {win_valid, win_first, pkt_done, slip_ack, buf_rd_en}
+      {win_valid, win_first, pkt_done, slip_ack, buf_rd_en, cut}
   ))
   else $error("ck_framer: unknown control output");
+
+  // No needed pair overwritten
+  logic signed [PIDX_W-1:0] dec_lead;
+  logic signed [PIDX_W-1:0] read_lead;
+
+  assign dec_lead  = $signed(buf_wr_next_pidx - PIDX_W'(dec_start_sidx >> 1));
+  assign read_lead = $signed(buf_wr_next_pidx - read_pidx_q);
+
+  for (genvar p = 0; p < NUM_PKT; p++) begin : g_needed
+    logic signed [PIDX_W-1:0] lead;
+
+    assign lead = $signed(rec_lead[p]);
+
+    assert property (@(posedge clk) disable iff (!rst_n) rec_active_q[p] |-> lead < $signed(
+        NEEDED_SPAN
+    ))
+    else $error("ck_framer: write side %0d reached pair %0d that packet %0d still needs",
+                buf_wr_next_pidx, rec_start_q[p][SIDX_W-1:1], p);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) reading_q |-> read_lead <= $signed(
+      NEEDED_SPAN
+  ))
+  else $error("ck_framer: write side %0d passed pair %0d before its read", buf_wr_next_pidx,
+              read_pidx_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) dec_take |-> dec_lead < $signed(
+      CUT_LEAD
+  ))
+  else $error("ck_framer: decision arrives %0d pairs behind the write side", dec_lead);
 
 endmodule

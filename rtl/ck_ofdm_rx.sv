@@ -122,6 +122,8 @@ module ck_ofdm_rx
   ck_tag_t win_tag;
   logic pkt_done;
   logic pkt_done_pkt;
+  logic [1:0] cut;
+  logic [1:0][SYM_CNT_W-1:0] cut_data;
 
   // FFT
   logic [NUM_ANT-1:0] fft_valid;
@@ -177,6 +179,15 @@ module ck_ofdm_rx
   logic beat_pkt;
   logic out_drop;
   logic out_early_end_lost;
+
+  // Cut packet end
+  logic [1:0] end_wait_q;
+  logic [1:0][SYM_CNT_W-1:0] end_count_q;
+  logic [1:0][SYM_CNT_W-1:0] eq_count_q;
+  logic end_now;
+  logic end_q;
+  logic [1:0] cut_lost;
+  logic out_enable;
 
   // Gather the APB request
   always_comb begin
@@ -410,7 +421,9 @@ module ck_ofdm_rx
     .win_data        (win_data),
     .win_tag         (win_tag),
     .pkt_done        (pkt_done),
-    .pkt_done_pkt    (pkt_done_pkt)
+    .pkt_done_pkt    (pkt_done_pkt),
+    .cut             (cut),
+    .cut_data        (cut_data)
   );
 
   // Transform every antenna
@@ -556,12 +569,56 @@ module ck_ofdm_rx
     .beat_pkt   (beat_pkt)
   );
 
+  // Count the data symbols that the equalizer delivers for each packet bit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_count_q <= '0;
+    end else if (beat_valid) begin
+      if (beat.user.pkt_first) begin
+        eq_count_q[beat_pkt] <= '0;
+      end else if (beat.last) begin
+        eq_count_q[beat_pkt] <= eq_count_q[beat_pkt] + SYM_CNT_W'(1'b1);
+      end
+    end
+  end
+
+  // Wait for the last issued symbol of a cut packet
+  assign end_now = beat_valid && beat.last && end_wait_q[beat_pkt]
+      && eq_count_q[beat_pkt] + SYM_CNT_W'(1'b1) == end_count_q[beat_pkt];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_wait_q  <= '0;
+      end_count_q <= '0;
+      end_q       <= 1'b0;
+    end else begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (seq_abort) begin
+          end_wait_q[p] <= 1'b0;
+        end else if (cut[p] && cut_data[p] != '0) begin
+          end_wait_q[p]  <= 1'b1;
+          end_count_q[p] <= cut_data[p];
+        end else if (end_now && beat_pkt == p[0]) begin
+          end_wait_q[p] <= 1'b0;
+        end
+      end
+      end_q <= end_now;
+    end
+  end
+
+  // End the packet at the symbol buffer as a disable of one cycle does
+  assign out_enable = enable && !end_q;
+
+  for (genvar p = 0; p < 2; p++) begin : g_cut_lost
+    assign cut_lost[p] = cut[p] && cut_data[p] == '0;
+  end
+
   ck_out_buffer #(
     .CFG(CFG)
   ) u_out_buffer (
     .clk           (clk),
     .rst_n         (rst_n),
-    .enable        (enable),
+    .enable        (out_enable),
     .beat_valid    (beat_valid),
     .beat          (beat),
     .beat_pkt      (beat_pkt),
@@ -588,7 +645,8 @@ module ck_ofdm_rx
     status.drop = out_drop;
     status.fft_ovf = sym_ready && sym_ovf;
     status.valid_mismatch = valid_mismatch;
-    status.early_end_lost = out_early_end_lost;
+    status.early_end_lost = out_early_end_lost || |cut_lost;
+    status.align_overrun = |cut;
     status.saturated[NUM_ANT-1:0] = sat_strobe;
     status.coarse_valid = acq_valid;
     status.coarse_angle = acq_angle;
@@ -633,6 +691,10 @@ module ck_ofdm_rx
     fft_valid == {NUM_ANT{fft_valid[0]}} && fft_first == {NUM_ANT{fft_first[0]}} &&
         fft_last == {NUM_ANT{fft_last[0]}} && fft_k == {NUM_ANT{fft_k[0]}} &&
         fft_exp == {NUM_ANT{fft_exp[0]}} && fft_tag == {NUM_ANT{fft_tag[0]}});
+  no_beat_at_cut_end : assert property (@(posedge clk) disable iff (!rst_n)
+    end_q |-> !beat_valid);
+  cut_known_before_its_last_symbol : assert property (@(posedge clk) disable iff (!rst_n)
+    beat_valid && beat.user.pkt_first |-> !end_wait_q[!beat_pkt]);
   freeze_and_release_apart : assert property (@(posedge clk) disable iff (!rst_n)
     !(det_freeze && (det_release || seq_release)));
 

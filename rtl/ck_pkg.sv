@@ -50,6 +50,10 @@ package ck_pkg;
   localparam int unsigned EXP_W = 4;
   localparam int unsigned COEF_CODE_W = 2;
 
+  // Alignment buffer depth in pairs, and the lead at which the framer cuts a packet
+  localparam int unsigned ALIGN_DEPTH = 1024;
+  localparam int unsigned ALIGN_CUT_LEAD = ALIGN_DEPTH - 3;
+
   // Shared block latencies
   localparam int unsigned MUL_LATENCY = 2;
   localparam int unsigned CMUL_LATENCY = 3;
@@ -240,6 +244,7 @@ package ck_pkg;
     logic                       fft_ovf;
     logic                       valid_mismatch;
     logic                       early_end_lost;
+    logic                       align_overrun;
     logic [MAX_ANT-1:0]         saturated;
     logic                       coarse_valid;
     logic signed [ANGLE_W-1:0]  coarse_angle;

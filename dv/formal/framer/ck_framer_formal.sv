@@ -304,6 +304,23 @@ module ck_framer_formal
     tag_start = expect_start[win_tag.pkt];
   end
 
+  // Keep the write side away from the cut
+  // The framer cuts a packet whose next window falls ALIGN_CUT_LEAD pairs behind the write
+  // side, which these properties leave out. The harness's start can trail the framer's by a
+  // window or lead it by a late slip, so the bound keeps three pairs of room. A narrowed
+  // sample index cannot reach the cut, and there the contract is left out.
+  if (ALIGN_CUT_LEAD < 2 ** (PIDX_W - 1)) begin : g_cut_contract
+    localparam logic [PIDX_W-1:0] LEAD_LIMIT = PIDX_W'(ALIGN_CUT_LEAD - 3);
+
+    always_comb begin
+      for (int p = 0; p < 2; p++) begin
+        if (started && rst_n && live[p]) begin
+          assume ($signed(buf_wr_next_pidx - PIDX_W'(expect_start[p] >> 1)) < $signed(LEAD_LIMIT));
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen <= '0;

@@ -86,6 +86,8 @@ module ck_framer_tb
   ck_tag_t                                 win_tag;
   logic                                    pkt_done;
   logic                                    pkt_done_pkt;
+  logic           [        1:0]            cut;
+  logic           [        1:0][SYM_CNT_W-1:0] cut_data;
   logic                                    arm;
   logic                                    rearm;
   logic                                    agc_release;
@@ -159,7 +161,9 @@ module ck_framer_tb
       .win_data        (win_data),
       .win_tag         (win_tag),
       .pkt_done        (pkt_done),
-      .pkt_done_pkt    (pkt_done_pkt)
+      .pkt_done_pkt    (pkt_done_pkt),
+      .cut             (cut),
+      .cut_data        (cut_data)
   );
 
   ck_rx_ctrl u_ctrl (
@@ -220,7 +224,7 @@ module ck_framer_tb
   task automatic record(input int cycle);
     logic strobes;
     strobes = win_valid || pkt_done || slip_ack || rearm || agc_release || seq_abort
-        || stat_detect || stat_false_trig || stat_sync_fail || stat_packet;
+        || stat_detect || stat_false_trig || stat_sync_fail || stat_packet || |cut;
     if (strobes || stat_state != last_state || cycle == 0) begin
       $fwrite(out_file,
               "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h",
@@ -229,6 +233,7 @@ module ck_framer_tb
               slip_ack_req.late, slip_ack_win, rearm, agc_release, seq_abort, {stat_detect, stat_false_trig,
                                                                  stat_sync_fail, stat_packet},
               stat_state, cur_pkt, {arm, ant_mask});
+      $fwrite(out_file, " %0d %0d %0d", cut, cut_data[0], cut_data[1]);
       for (int unsigned a = 0; a < NUM_ANT; a++) begin
         $fwrite(out_file, " %h", win_data[a]);
       end

@@ -1,5 +1,6 @@
 """Alignment buffer, framer and packet sequencer tests."""
 
+import bisect
 import os
 import random
 from pathlib import Path
@@ -173,7 +174,9 @@ def parse_output(path):
                 "state": numbers[19],
                 "cur_pkt": numbers[20],
                 "levels": int(fields[21], 16),
-                "data": [None if "x" in value else int(value, 16) for value in fields[22:]],
+                "cut": int(fields[22]),
+                "cut_data": (int(fields[23]), int(fields[24])),
+                "data": [None if "x" in value else int(value, 16) for value in fields[25:]],
             }
             rows.append(row)
     return rows
@@ -186,6 +189,7 @@ class RtlResult:
         self.windows = []
         self.pkt_done = []
         self.slip_ack = []
+        self.cuts = []
         self.strobes = {name: [] for name in framer.STROBES}
         self.states = []
         self.cur_pkt = {}
@@ -205,6 +209,9 @@ class RtlResult:
                 self.pkt_done.append((cycle, row["pkt_done_pkt"]))
             if row["slip_ack"]:
                 self.slip_ack.append((cycle,) + row["slip_ack_req"])
+            for pkt in (0, 1):
+                if row["cut"] >> pkt & 1:
+                    self.cuts.append((cycle, pkt, row["cut_data"][pkt]))
             for name in ("rearm", "agc_release", "seq_abort"):
                 if row[name]:
                     self.strobes[name].append(cycle)
@@ -260,6 +267,10 @@ def compare(name, expected, actual):
         failures.append(f"pkt_done {actual.pkt_done}, expected {expected.pkt_done}")
     if expected.slip_ack != actual.slip_ack:
         failures.append(f"slip_ack {actual.slip_ack}, expected {expected.slip_ack}")
+    if not hasattr(expected, "cuts"):
+        failures.append("the model reports no cut packets")
+    elif expected.cuts != actual.cuts:
+        failures.append(f"cuts {actual.cuts}, expected {expected.cuts}")
     for strobe in framer.STROBES:
         if expected.strobes[strobe] != actual.strobes[strobe]:
             failures.append(
@@ -794,3 +805,170 @@ async def test_slip_with_abort(dut):
         except AssertionError as error:
             failures.append(str(error))
     assert not failures, "; ".join(failures)
+
+
+# Alignment buffer overrun
+CUT_LEAD = 1021
+OVERRUN_LENGTH = 6000
+OVERRUN_DATA = 8
+OVERRUN_CUT_WINDOW = 6
+
+
+def write_progress(builder, cycle):
+    """wr_next_pidx in a cycle: the pairs written on the derotated stream before it."""
+    writes = sorted(pair_cycle + ROT_DELAY for pair_cycle in builder.pair_cycle.values())
+    return bisect.bisect_left(writes, cycle)
+
+
+def overrun_packet(start, decision_lead, cp_long=0, num_data=OVERRUN_DATA, length=OVERRUN_LENGTH):
+    """A packet whose decision arrives when its LS1 window's first pair is decision_lead pairs
+    behind the write side, on a continuous input, so that every window waits at the same lead."""
+    builder = new_builder(length)
+    builder.context(0, cp_long, num_data)
+    builder.stream(4, continuous(length))
+    builder.packet(start, decide=False)
+    writes = sorted(pair_cycle + ROT_DELAY for pair_cycle in builder.pair_cycle.values())
+    decision = writes[start // 2 + decision_lead - 1] + 1
+    assert write_progress(builder, decision) - start // 2 == decision_lead
+    builder.set(decision, dec_valid=1, dec_ok=1, dec_start=start % framer.SIDX_MOD)
+    issue = [decision + framer.ISSUE_AFTER_DECISION + k * framer.period(cp_long) // 2
+             for k in range(num_data + 2)]
+    return builder, decision, issue
+
+
+def early_slip_at(builder, issue, window):
+    """Move window early by a slip measured on window - 6, requested in the middle of a read."""
+    builder.slip(issue[window - 3] + 100, 0, False, window)
+
+
+def check_cut(name, actual, issue, windows, cut_cycle, data):
+    """Windows 0 to windows - 1 on the nominal grid, then one cut strobe and no packet end."""
+    firsts = [w["first"] for w in actual.windows]
+    want = [cycle + framer.ISSUE_TO_FIRST for cycle in issue[:windows]]
+    assert firsts == want, f"{name}: windows first at {firsts}, expected {want}"
+    assert actual.cuts == [(cut_cycle, 0, data)], f"{name}: cuts {actual.cuts}, expected {[(cut_cycle, 0, data)]}"
+    assert not actual.pkt_done, f"{name}: pkt_done {actual.pkt_done} for a cut packet"
+
+
+@cocotb.test()
+async def test_overrun_at_decision(dut):
+    """A decision 1,019 pairs behind the write side issues LS1, one at 1,020 cuts the packet before it."""
+    await start_clock(dut)
+    start = 1800
+    builder, decision, issue = overrun_packet(start, CUT_LEAD - 2)
+    _, actual = await run_scenario(dut, "decision lead 1019", builder)
+    check_packet_windows("decision lead 1019", actual, start, 0, OVERRUN_DATA)
+    assert not actual.cuts, f"decision lead 1019: cuts {actual.cuts}"
+    assert [w["first"] for w in actual.windows][0] == issue[0] + framer.ISSUE_TO_FIRST
+
+    builder, decision, issue = overrun_packet(start, CUT_LEAD - 1)
+    _, actual = await run_scenario(dut, "decision lead 1020", builder)
+    check_cut("decision lead 1020", actual, issue, 0, decision + 3, 0)
+    log(f"overrun at the decision: LS1 issued at lead 1020, cut in cycle {decision + 2} at lead 1021")
+
+
+@cocotb.test()
+async def test_overrun_bound(dut):
+    """Every window waits at lead 1,020 and is issued; an early slip that takes one more pair cuts the packet
+    exactly when the slipped window was due, while one that keeps the pair does not."""
+    await start_clock(dut)
+    window = OVERRUN_CUT_WINDOW
+
+    # Odd start: the early slip keeps the first pair, so the lead stays at the bound
+    builder, _, issue = overrun_packet(1801, CUT_LEAD - 2)
+    early_slip_at(builder, issue, window)
+    _, actual = await run_scenario(dut, "at the bound", builder)
+    check_packet_windows("at the bound", actual, 1801, 0, OVERRUN_DATA, slips={window: -1})
+    assert not actual.cuts, f"at the bound: cuts {actual.cuts}"
+    assert len(actual.pkt_done) == 1, f"at the bound: pkt_done {actual.pkt_done}"
+
+    # Even start: the early slip takes one more pair, so window 6 reaches lead 1,021 and is cut
+    builder, _, issue = overrun_packet(1800, CUT_LEAD - 2)
+    early_slip_at(builder, issue, window)
+    _, actual = await run_scenario(dut, "one past the bound", builder)
+    check_cut("one past the bound", actual, issue, window, issue[window] + 1, window - 2)
+    log(f"bound: cut in cycle {issue[window]}, after {window - 2} data windows")
+
+
+@cocotb.test()
+async def test_overrun_with_abort(dut):
+    """seq_abort in the cycle of the cut wins and nothing is reported; one cycle later the cut is reported."""
+    await start_clock(dut)
+    window = OVERRUN_CUT_WINDOW
+    for delay, reported in ((0, False), (1, True)):
+        name = f"abort {delay} cycles after the cut"
+        builder, _, issue = overrun_packet(1800, CUT_LEAD - 2)
+        early_slip_at(builder, issue, window)
+
+        # Clear enable one cycle before seq_abort, which the sequencer registers
+        builder.fill(issue[window] + delay - 1, OVERRUN_LENGTH, enable=0)
+        _, actual = await run_scenario(dut, name, builder)
+        assert actual.strobes["seq_abort"][:1] == [issue[window] + delay], (
+            f"{name}: seq_abort at {actual.strobes['seq_abort']}, expected {issue[window] + delay}")
+        if reported:
+            check_cut(name, actual, issue, window, issue[window] + 1, window - 2)
+        else:
+            assert not actual.cuts, f"{name}: cuts {actual.cuts}"
+            assert len(actual.windows) == window, f"{name}: {len(actual.windows)} windows"
+        log(f"{name}: {'cut reported' if reported else 'no cut'}")
+
+
+@cocotb.test()
+async def test_overrun_with_slip(dut):
+    """A slip request of the packet in the cycle of its cut is discarded and gets no acknowledgement."""
+    await start_clock(dut)
+    window = OVERRUN_CUT_WINDOW
+    for late in (False, True):
+        name = f"{'late' if late else 'early'} slip in the cut cycle"
+        builder, _, issue = overrun_packet(1800, CUT_LEAD - 2)
+        early_slip_at(builder, issue, window)
+        builder.slip(issue[window], 0, late, window + 1)
+        _, actual = await run_scenario(dut, name, builder)
+        check_cut(name, actual, issue, window, issue[window] + 1, window - 2)
+        want = [(issue[window - 3] + 101, 0, 0, window)]
+        assert actual.slip_ack == want, f"{name}: slip_ack {actual.slip_ack}, expected {want}"
+        log(f"{name}: discarded")
+
+
+def presence_issue(builder, start):
+    """Earliest issue cycle that the presence rule allows for a window starting at sample start."""
+    return builder.pair_cycle[(start + 511) // 2] + ROT_DELAY + 2
+
+
+@cocotb.test()
+async def test_overrun_back_to_back(dut):
+    """A packet is cut while the next one is already decided: only the first is cut, the cut holds the next
+    issue for a cycle, and the second packet is issued completely. A decision that holds the first packet's
+    window at the bound also cuts it."""
+    await start_clock(dut)
+    second = 8400
+    for hold in (False, True):
+        name = "decision holding a window at the bound" if hold else "cut with the next packet decided"
+        builder, _, issue = overrun_packet(1800, CUT_LEAD - 2, length=9000)
+        if hold:
+            window = OVERRUN_DATA
+            cut_cycle = issue[window] + 1
+            decision = issue[window] - 1
+        else:
+            window = OVERRUN_DATA + 1
+            early_slip_at(builder, issue, window)
+            cut_cycle = issue[window]
+            decision = issue[window - 1] - 40
+
+        # Start the next packet after the first one re-arms the detector, and decide it early
+        builder.packet(second, decide=False)
+        assert decision > builder.sample_cycle(second - 64), f"{name}: decision before the plateau fall"
+        builder.set(decision, dec_valid=1, dec_ok=1, dec_start=second)
+
+        _, actual = await run_scenario(dut, name, builder)
+        first = [w for w in actual.windows if w["tag"][0] == 0]
+        assert [w["first"] for w in first] == [c + framer.ISSUE_TO_FIRST for c in issue[:window]], (
+            f"{name}: first packet windows at {[w['first'] for w in first]}")
+        assert actual.cuts == [(cut_cycle + 1, 0, window - 2)], f"{name}: cuts {actual.cuts}"
+        check_packet_windows(name, actual, second, 0, OVERRUN_DATA, pkt=1)
+        later = [w for w in actual.windows if w["tag"][0] == 1]
+        ls1 = max(cut_cycle + 2, presence_issue(builder, second), issue[window - 1] + framer.period(0) // 2)
+        assert later[0]["first"] == ls1 + framer.ISSUE_TO_FIRST, (
+            f"{name}: second packet's LS1 first at {later[0]['first']}, expected {ls1 + framer.ISSUE_TO_FIRST}")
+        assert [pkt for _, pkt in actual.pkt_done] == [1], f"{name}: pkt_done {actual.pkt_done}"
+        log(f"{name}: first packet cut in cycle {cut_cycle}, second packet's LS1 issued in cycle {ls1}")
