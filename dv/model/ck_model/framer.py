@@ -15,6 +15,7 @@ ISSUE_TO_DONE = 260
 ISSUE_AFTER_WRITE = 2
 ISSUE_AFTER_DECISION = 2
 SLIP_DISTANCE = 6
+OVERRUN_LEAD = 1021
 
 KIND_LS1 = 0
 KIND_LS2 = 1
@@ -81,6 +82,21 @@ def window_index(k):
 
 def window_last(k, num_data):
     return k == num_data + 1
+
+
+def lead(wr_next, held_start):
+    """Pairs by which the write side is ahead of the first pair of a record's next window."""
+    return signed(wr_next - (held_start >> 1), PIDX_W)
+
+
+def overruns(lead_before):
+    """A record overruns when its lead in the cycle before reached the limit."""
+    return lead_before >= OVERRUN_LEAD
+
+
+def cut_data(issued):
+    """Data windows among the windows a cut packet issued."""
+    return max(0, issued - 2)
 
 
 def spacing_met(cycle, last_issue, last_period):
@@ -167,11 +183,22 @@ class Context:
 
 @dataclass
 class Record:
-    """Packet record: LS1 start, windows issued, and accepted slips (target, late)."""
+    """Packet record: LS1 start, windows issued, accepted slips (target, late) and the overrun check.
+
+    held is the start that the overrun check reads, which follows the issues
+    and takes each slip's sample at the end of the cycle after the later of
+    its acceptance and the issue of the window before its target. moves holds
+    the slips still to be taken as [target, delta, cycle], the cycle once
+    known. full records that the lead reached the limit in a cycle without an
+    issue of this packet.
+    """
     active: bool = False
     start: int = 0
     count: int = 0
     slips: list = field(default_factory=list)
+    held: int = 0
+    moves: list = field(default_factory=list)
+    full: bool = False
 
     def next_start(self, packet_period):
         offset = slip_offset(self.slips, self.count)
@@ -201,6 +228,7 @@ class Window:
 class Result:
     windows: list = field(default_factory=list)
     pkt_done: list = field(default_factory=list)
+    cuts: list = field(default_factory=list)
     slip_ack: list = field(default_factory=list)
     strobes: dict = field(default_factory=lambda: {name: [] for name in STROBES})
     states: list = field(default_factory=list)
@@ -237,17 +265,23 @@ class Framer:
         head_period = period(slots[self.head].cp_long)
         start = head.next_start(head_period)
 
+        # Cut every packet whose lead reached the limit in the cycle before
+        cut = [bool(record.active and record.full and not abort) for record in records]
+
         # Issue rule
         present = signed(self.wr_previous - window_last_pair(start) % PIDX_MOD, PIDX_W) > 0
         issue = (head.active and present and spacing_met(cycle, self.last_issue, self.last_period)
-                 and not self.held and not abort)
+                 and not self.held and not abort and not cut[self.head])
         issue_last = issue and window_last(head.count, slots[self.head].num_data)
 
         # Decision and slip acceptance
         dec_take = inputs.dec_valid and inputs.dec_ok and not abort and not records[cur_pkt].active
+        if dec_take and overruns(lead(self.wr_next, inputs.dec_start % SIDX_MOD)):
+            raise ContractError(f"cycle {cycle}: decision with its LS1 window "
+                                f"{lead(self.wr_next, inputs.dec_start % SIDX_MOD)} pairs behind the write side")
         target = slip_target(inputs.slip_win)
         slip_record = records[inputs.slip_pkt]
-        slip_take = bool(inputs.slip_valid and not abort and slip_record.active
+        slip_take = bool(inputs.slip_valid and not abort and slip_record.active and not cut[inputs.slip_pkt]
                          and slip_accepted(target, slots[inputs.slip_pkt].num_data))
         if slip_take:
             issuing = issue and self.head == inputs.slip_pkt
@@ -275,21 +309,35 @@ class Framer:
                 result.pkt_done.append((cycle + ISSUE_TO_DONE, self.head))
 
         head_index = self.head
+        for p, record in enumerate(records):
+            if cut[p]:
+                result.cuts.append((cycle + 1, p, cut_data(record.count)))
+
+        # Note a lead at the limit in a cycle without an issue of the packet
+        full = [record.active and not (issue and head_index == p) and overruns(lead(self.wr_next, record.held))
+                for p, record in enumerate(records)]
 
         def commit():
             for p, record in enumerate(records):
-                if abort:
+                if abort or cut[p]:
                     records[p] = Record()
                     continue
                 if dec_take and cur_pkt == p:
-                    records[p] = Record(active=True, start=inputs.dec_start % SIDX_MOD)
+                    start = inputs.dec_start % SIDX_MOD
+                    records[p] = Record(active=True, start=start, held=start)
                     continue
-                if issue and head_index == p:
+                record.full = full[p]
+                issued = issue and head_index == p
+                if issued:
                     record.count += 1
                     record.active = not issue_last
+                    record.held = (record.held + period(slots[p].cp_long)) % SIDX_MOD
+                move_held(record, cycle, issued)
                 if slip_take and inputs.slip_pkt == p:
                     record.slips.append((target, bool(inputs.slip_late)))
-            if issue_last:
+                    record.moves.append([target, 1 if inputs.slip_late else -1,
+                                         cycle + 1 if record.count >= target else None])
+            if issue_last or cut[head_index]:
                 self.head ^= 1
             elif dec_take and not records[head_index].active:
                 self.head = cur_pkt
@@ -303,6 +351,17 @@ class Framer:
             self.slip_ack = (inputs.slip_pkt, inputs.slip_late, target) if slip_take else None
 
         return commit
+
+
+def move_held(record, cycle, issued):
+    """Take each waiting slip into the held start at the end of its cycle."""
+    for move in list(record.moves):
+        target, delta, when = move
+        if when is None and issued and record.count == target:
+            move[2] = cycle + 1
+        elif when == cycle:
+            record.held = (record.held + delta) % SIDX_MOD
+            record.moves.remove(move)
 
 
 class Sequencer:

@@ -120,6 +120,7 @@ class PacketResult:
     beats: list = field(default_factory=list)
     end: int = None
     rearm: int = None
+    cut: tuple = None
 
 
 @dataclass
@@ -131,6 +132,7 @@ class RxResult:
     stream: list = field(default_factory=list)
     drops: list = field(default_factory=list)
     early_end_lost: list = field(default_factory=list)
+    cuts: list = field(default_factory=list)
     saturated: list = field(default_factory=list)
 
 
@@ -344,19 +346,43 @@ def _low_cycles(pattern):
     return [cycle for cycle, level in items if not level]
 
 
+def cut_ends(packets):
+    """Cut strobes as (cycle, packet number, data symbols issued), and the cycles that end them.
+
+    The top level holds the symbol buffer's enable low in the cycle after the
+    beat that ends the last data symbol issued, or reports the lost early-end
+    mark with the strobe when the packet issued no data window.
+    """
+    cuts = []
+    ends = []
+    lost = []
+    for number, packet in enumerate(packets):
+        if packet.cut is None:
+            continue
+        cycle, symbols = packet.cut
+        cuts.append((cycle + 1, number, symbols))
+        if symbols:
+            ends.append(packet.beats[out_buffer.SYMBOL * symbols - 1]["cycle"] + 1)
+        else:
+            lost.append(cycle + 1)
+    return cuts, ends, lost
+
+
 def _deliver(result, ready=None, enable=None):
-    """Pass the beats through the symbol buffer under the ready and enable patterns."""
+    """Pass the beats through the symbol buffer under the ready and enable patterns and the cut packets' ends."""
+    result.cuts, ends, cut_lost = cut_ends(result.packets)
     if not result.beats:
+        result.early_end_lost = cut_lost
         return result
     arrivals = {beat["cycle"]: beat for beat in result.beats}
     stalled = _low_cycles(ready)
-    disabled = _low_cycles(enable)
+    disabled = _low_cycles(enable) + ends
     cycles = max([max(arrivals)] + stalled + disabled) + 2 * out_buffer.DEPTH + 8
     transfers, drops, lost = out_buffer.run(arrivals, cycles, ready=dict.fromkeys(stalled, False),
                                             enable=dict.fromkeys(disabled, False))
     result.stream = [(cycle, dict(beat, early_end=early_end)) for cycle, beat, early_end in transfers]
     result.drops = drops
-    result.early_end_lost = lost
+    result.early_end_lost = sorted(lost + cut_lost)
     return result
 
 
@@ -430,6 +456,31 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, fr
             packet.slips.append((cycle, late, target))
             framer.slip_cycles.add(cycle)
 
+    # Find the cycle in which the lead of the next window reaches the limit, if it does before its issue
+    def cut_before(k, issue):
+        first = packet.windows[-1].issue + 1 if packet.windows else decision_cycle + 1
+        written = samples.shape[1] // 2
+
+        def lead(cycle):
+            held = decision.start + k * period
+            for accepted, late, target in packet.slips:
+                if target <= k and max(accepted, packet.windows[target - 1].issue) + 1 < cycle:
+                    held += 1 if late else -1
+            wr_next = min(cycle - INPUT_LATENCY - DEROTATE_LATENCY, written)
+            return wr_next - (held >> 1)
+
+        if not framing.overruns(lead(issue - 1)):
+            return None
+        return next(cycle + 1 for cycle in range(first, issue) if framing.overruns(lead(cycle)))
+
+    # Drop the slips that a cut discards
+    def cut(k, cycle):
+        kept = [item for item in packet.slips if item[0] < cycle]
+        for accepted, _, _ in packet.slips[len(kept):]:
+            framer.slip_cycles.discard(accepted)
+        packet.slips = kept
+        packet.cut = (cycle, framing.cut_data(k))
+
     for k in range(count):
         # Move this window and the later ones by the slips that target it
         slipped = any(target == k for target, _ in moves)
@@ -440,6 +491,10 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, fr
         issue = framing.earliest_issue(decision_cycle, write_cycle, framer.last_issue, framer.last_period,
                                        framer.held())
         if start + fft.FFT_N > samples.shape[1]:
+            break
+        cut_cycle = cut_before(k, issue)
+        if cut_cycle is not None:
+            cut(k, cut_cycle)
             break
         framer.last_issue = issue
         framer.last_period = period

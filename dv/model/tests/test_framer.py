@@ -251,3 +251,133 @@ def test_slip_answered_as_the_final_bound_passes(lead, late, shift):
     assert result.slip_ack == [(final - lead + 1, 0, int(late), num_data + 1)]
     assert result.strobes["rearm"] == [final + 1 + shift]
     assert result.windows[-1].start == start + (num_data + 1) * 576 + (1 if late else -1)
+
+
+def decide_at_lead(stimulus, start, lead, ok=True):
+    """Decision of a packet whose LS1 window's first pair is lead pairs behind the write side."""
+    decision = stimulus.write_cycle[start // 2 + lead - 1] + 1
+    stimulus.set(decision, dec_valid=1, dec_ok=int(ok), dec_start=start % framer.SIDX_MOD)
+    return decision
+
+
+def limit_packet(start, lead, num_data=8, length=9000):
+    """A packet decided so late that every window waits at the given lead before its issue."""
+    stimulus = Stimulus(length, num_data)
+    stimulus.set(stimulus.pair_cycle[(start - 768) // 2], agc_freeze=1)
+    stimulus.set(stimulus.pair_cycle[(start - 64) // 2], fall_valid=1)
+    decision = decide_at_lead(stimulus, start, lead)
+    return stimulus, decision
+
+
+@pytest.mark.parametrize("lead,cut", [(1019, False), (1020, True)])
+def test_overrun_exactly_at_the_limit(lead, cut):
+    stimulus, decision = limit_packet(1800, lead)
+    result = stimulus.run()
+    print(f"decision lead {lead}: issues {result.issue_cycles}, cuts {result.cuts}")
+    if cut:
+        assert result.windows == [] and result.cuts == [(decision + 3, 0, 0)]
+        assert result.pkt_done == []
+    else:
+        assert len(result.windows) == 10 and result.cuts == []
+        assert result.issue_cycles[0] == decision + 2
+        steps = {later - earlier for earlier, later in zip(result.issue_cycles, result.issue_cycles[1:])}
+        assert steps == {288}
+        assert result.pkt_done == [(result.issue_cycles[-1] + framer.ISSUE_TO_DONE, 0)]
+
+
+def test_decision_past_the_limit_breaks_the_contract():
+    stimulus, _ = limit_packet(1800, 1021)
+    with pytest.raises(framer.ContractError):
+        stimulus.run()
+
+
+@pytest.mark.parametrize("start,cut", [(1800, True), (1801, False)])
+def test_early_slip_at_the_limit_cuts_an_even_window(start, cut):
+    stimulus, _ = limit_packet(start, 1019)
+    issues = stimulus.run().issue_cycles
+    stimulus.slip(issues[2] + 100, False, 8)
+    result = stimulus.run()
+    print(f"start {start}: issues {result.issue_cycles}, cuts {result.cuts}, acks {result.slip_ack}")
+    assert result.slip_ack == [(issues[2] + 101, 0, 0, 8)]
+    if cut:
+        assert len(result.windows) == 8 and result.cuts == [(issues[8] + 1, 0, 6)]
+        assert result.pkt_done == []
+    else:
+        assert len(result.windows) == 10 and result.cuts == []
+        assert result.windows[8].start == start + 8 * 576 - 1
+
+
+def test_slip_holding_an_issue_at_the_limit_cuts():
+    stimulus, _ = limit_packet(1801, 1019)
+    issues = stimulus.run().issue_cycles
+    stimulus.slip(issues[5] - 1, True, 9)
+    result = stimulus.run()
+    print(f"issues {result.issue_cycles}, cuts {result.cuts}, acks {result.slip_ack}")
+    assert result.slip_ack == [(issues[5], 0, 1, 9)]
+    assert result.issue_cycles == issues[:5]
+    assert result.cuts == [(issues[5] + 2, 0, 3)]
+
+
+def test_slip_in_the_cut_cycle_is_discarded():
+    stimulus, _ = limit_packet(1800, 1019)
+    issues = stimulus.run().issue_cycles
+    stimulus.slip(issues[2] + 100, False, 8)
+    stimulus.slip(issues[8], True, 9)
+    result = stimulus.run()
+    print(f"cuts {result.cuts}, acks {result.slip_ack}")
+    assert result.cuts == [(issues[8] + 1, 0, 6)]
+    assert result.slip_ack == [(issues[2] + 101, 0, 0, 8)]
+
+
+def test_abort_in_the_cut_cycle_wins():
+    stimulus, _ = limit_packet(1800, 1019)
+    issues = stimulus.run().issue_cycles
+    stimulus.slip(issues[2] + 100, False, 8)
+    stimulus.set(issues[8] - 1, enable=0)
+    result = stimulus.run()
+    print(f"abort {result.strobes['seq_abort']}, cuts {result.cuts}, windows {len(result.windows)}")
+    assert result.strobes["seq_abort"] == [issues[8]]
+    assert result.cuts == [] and len(result.windows) == 8
+
+
+def test_disable_in_the_cut_cycle_still_cuts():
+    stimulus, _ = limit_packet(1800, 1019)
+    issues = stimulus.run().issue_cycles
+    stimulus.slip(issues[2] + 100, False, 8)
+    stimulus.set(issues[8], enable=0)
+    result = stimulus.run()
+    print(f"abort {result.strobes['seq_abort']}, cuts {result.cuts}")
+    assert result.strobes["seq_abort"] == [issues[8] + 1]
+    assert result.cuts == [(issues[8] + 1, 0, 6)]
+
+
+def test_cut_packet_hands_the_head_to_the_next_packet():
+    num_data = 4
+    stimulus, _ = limit_packet(1800, 1019, num_data=num_data, length=12000)
+    plan = stimulus.run()
+    issues = plan.issue_cycles
+    rearm = plan.strobes["rearm"][0]
+
+    # Decide the next packet while the first still waits for its last window, slipped early to cut it
+    stimulus.slip(issues[0] + 100, False, num_data + 1)
+    second = 2 * (rearm - 2) + 768 + 64
+    stimulus.set(stimulus.pair_cycle[(second - 768) // 2], agc_freeze=1)
+    stimulus.set(stimulus.pair_cycle[(second - 64) // 2], fall_valid=1)
+    for cycle in range(stimulus.pair_cycle[(1800 - 768) // 2] + 1, len(stimulus.inputs)):
+        stimulus.set(cycle, cp_long=1, num_data=2)
+    decision = decide_at_lead(stimulus, second, 300)
+    cut_cycle = issues[num_data + 1]
+    assert decision < cut_cycle, f"second decision in cycle {decision}, after the cut in cycle {cut_cycle}"
+    stimulus.slip(cut_cycle, True, 7, pkt=0)
+    stimulus.slip(cut_cycle, True, 3, pkt=1)
+    result = stimulus.run()
+    tags = [(w.pkt, w.kind, w.last) for w in result.windows]
+    print(f"decision {decision}, cuts {result.cuts}, issues {result.issue_cycles}, tags {tags}, "
+          f"acks {result.slip_ack}")
+    assert result.cuts == [(cut_cycle + 1, 0, num_data - 1)]
+    assert tags == [(0, 0, 0), (0, 1, 0), (0, 2, 0), (0, 2, 0), (0, 2, 0), (1, 0, 0), (1, 1, 0), (1, 2, 0), (1, 2, 1)]
+
+    # The head moves to the next packet after the cut cycle, and the slip accepted in the cut cycle holds one issue
+    assert result.issue_cycles[5] == cut_cycle + 2
+    assert result.slip_ack == [(issues[0] + 101, 0, 0, num_data + 1), (cut_cycle + 1, 1, 1, 3)]
+    assert result.pkt_done == [(result.issue_cycles[-1] + framer.ISSUE_TO_DONE, 1)]

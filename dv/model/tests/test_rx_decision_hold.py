@@ -1,11 +1,19 @@
 """Transaction-level receiver: a later packet's decision holds the previous packet's windows."""
 
+import dataclasses
+
+import numpy as np
 import pytest
 
 from ck_model import air, channel, framer, rx
 
 NUM_DATA = 12
 PPM = 300.0
+
+# The second packet's LS1 window is this many pairs behind the write side at its decision, inside the limit.
+# It then waits behind the first packet's last windows until its lead passes the limit, so both levels must
+# cut it in the same cycle.
+SECOND_LEAD = 600
 
 
 @pytest.fixture(scope="module")
@@ -17,6 +25,9 @@ def capture():
     samples = channel.receive(sent, num_ant=1, profile="awgn", snr_db=30.0, offset_hz=1.0e6, ppm=PPM,
                               seed="model/decision-hold").samples
     samples = samples[:, :samples.shape[1] // 2 * 2]
+
+    # Leave room for the windows of the second packet, which starts near the end of the first
+    samples = np.concatenate([samples, np.zeros((1, (NUM_DATA + 4) * 576), samples.dtype)], axis=1)
     alone = rx.receive(samples, tables, config)
     packet = alone.packets[0]
     assert packet.decision.ok and len(packet.windows) == NUM_DATA + 2, "the capture's packet is not received"
@@ -35,8 +46,10 @@ def receive_with_second_decision(monkeypatch, tables, config, samples, decision_
             return [], None, None, None
         events, packet, first, cycle = real(masked, tables, config, metrics, 0)
         if len(calls) == 2:
+            written = decision_cycle - rx.INPUT_LATENCY - rx.DEROTATE_LATENCY
+            decision = dataclasses.replace(packet.decision, start=2 * (written - SECOND_LEAD))
             packet = rx.PacketResult(trigger=packet.trigger, fall=packet.fall, angle=packet.angle,
-                                     incr=packet.incr, decision=packet.decision)
+                                     incr=packet.incr, decision=decision)
             cycle = decision_cycle
         return events, packet, first, cycle
 
@@ -46,7 +59,7 @@ def receive_with_second_decision(monkeypatch, tables, config, samples, decision_
 
 def cycle_level_issues(result, first_decision, second_decision, config):
     """Issue cycles of both packets from the cycle-level framer stage fed the same events."""
-    start = result.packets[0].decision.start % framer.SIDX_MOD
+    starts = [packet.decision.start % framer.SIDX_MOD for packet in result.packets]
     slips = [(cycle, 0, late, target) for cycle, late, target in result.packets[0].slips]
     slips += [(cycle, 1, late, target) for cycle, late, target in result.packets[1].slips]
     last = max([w.issue for p in result.packets for w in p.windows] + [c for c, *_ in slips]) + 4
@@ -54,7 +67,7 @@ def cycle_level_issues(result, first_decision, second_decision, config):
     for pair in range(last - rx.rot_cycle(0)):
         item = inputs[rx.rot_cycle(pair)]
         item.rot_valid, item.rot_pidx = 1, pair % framer.PIDX_MOD
-    for cycle in (first_decision, second_decision):
+    for cycle, start in zip((first_decision, second_decision), starts):
         inputs[cycle].dec_valid, inputs[cycle].dec_ok, inputs[cycle].dec_start = 1, 1, start
     for cycle, pkt, late, target in slips:
         item = inputs[cycle]
@@ -67,7 +80,7 @@ def cycle_level_issues(result, first_decision, second_decision, config):
     for cycle, item in enumerate(inputs):
         cur_pkt = int(cycle >= second_decision)
         stage.step(cycle, item, cur_pkt, slots, False, out)()
-    return out.issue_cycles
+    return out.issue_cycles, [(cycle, symbols) for cycle, _, symbols in out.cuts]
 
 
 @pytest.mark.parametrize("where", ["before_issue", "after_slip"])
@@ -83,10 +96,12 @@ def test_second_decision_holds_previous_windows(monkeypatch, capture, where):
     print(f"decision of the second packet in cycle {second}, first packet issued at {issues}")
 
     result = receive_with_second_decision(monkeypatch, tables, config, samples, second)
-    assert len(result.packets) == 2 and all(len(p.windows) == NUM_DATA + 2 for p in result.packets)
+    assert len(result.packets) == 2 and len(result.packets[0].windows) == NUM_DATA + 2
     got = [w.issue for p in result.packets for w in p.windows]
-    want = cycle_level_issues(result, first_decision, second, config)
+    want, cuts = cycle_level_issues(result, first_decision, second, config)
     assert got == want, f"transaction-level issues {got}, cycle-level {want}"
+    assert [(cycle, symbols) for cycle, _, symbols in result.cuts] == cuts and len(cuts) == 1, (
+        f"transaction-level cuts {result.cuts}, cycle-level {cuts}")
 
     # The hold must have moved the window that was due in the cycle after the decision
     held = [w.issue for w in result.packets[0].windows]
