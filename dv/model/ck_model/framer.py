@@ -344,7 +344,7 @@ class Framer:
             if issue:
                 self.last_issue = cycle
                 self.last_period = head_period
-            self.held = bool((inputs.dec_valid and inputs.dec_ok) or slip_take)
+            self.held = bool((inputs.dec_valid and inputs.dec_ok) or slip_take or any(cut))
             self.wr_previous = self.wr_next
             if inputs.rot_valid:
                 self.wr_next = (inputs.rot_pidx + 1) % PIDX_MOD

@@ -140,19 +140,21 @@ class RxResult:
 class FramerState:
     """Issue cycle and packet period of the latest window of any packet, and the cycles that hold an issue.
 
-    An accepted slip or a passing decision holds the issue of any window in
-    the next cycle, whichever packet it belongs to.
+    An accepted slip, a passing decision or a cut holds the issue of any
+    window in the next cycle, whichever packet it belongs to.
     """
     last_issue: int = None
     last_period: int = None
     slip_cycles: set = field(default_factory=set)
     decision_cycles: set = field(default_factory=set)
+    cut_cycles: set = field(default_factory=set)
 
     def held(self):
-        return self.slip_cycles | self.decision_cycles
+        return self.slip_cycles | self.decision_cycles | self.cut_cycles
 
     def copy(self):
-        return FramerState(self.last_issue, self.last_period, set(self.slip_cycles), set(self.decision_cycles))
+        return FramerState(self.last_issue, self.last_period, set(self.slip_cycles), set(self.decision_cycles),
+                           set(self.cut_cycles))
 
 
 def saturated_pairs(samples, ant_mask):
@@ -336,6 +338,7 @@ def _rerun_previous(result, previous, decision_cycle, norm, framer):
     framer.last_issue = state.last_issue
     framer.last_period = state.last_period
     framer.slip_cycles = state.slip_cycles
+    framer.cut_cycles = state.cut_cycles
 
 
 def _low_cycles(pattern):
@@ -480,6 +483,7 @@ def _run_packet(samples, tables, config, norm, packet, first, decision_cycle, fr
             framer.slip_cycles.discard(accepted)
         packet.slips = kept
         packet.cut = (cycle, framing.cut_data(k))
+        framer.cut_cycles.add(cycle)
 
     for k in range(count):
         # Move this window and the later ones by the slips that target it

@@ -351,7 +351,8 @@ def test_disable_in_the_cut_cycle_still_cuts():
     assert result.cuts == [(issues[8] + 1, 0, 6)]
 
 
-def test_cut_packet_hands_the_head_to_the_next_packet():
+@pytest.mark.parametrize("other_slip", [True, False])
+def test_cut_packet_hands_the_head_to_the_next_packet(other_slip):
     num_data = 4
     stimulus, _ = limit_packet(1800, 1019, num_data=num_data, length=12000)
     plan = stimulus.run()
@@ -369,7 +370,8 @@ def test_cut_packet_hands_the_head_to_the_next_packet():
     cut_cycle = issues[num_data + 1]
     assert decision < cut_cycle, f"second decision in cycle {decision}, after the cut in cycle {cut_cycle}"
     stimulus.slip(cut_cycle, True, 7, pkt=0)
-    stimulus.slip(cut_cycle, True, 3, pkt=1)
+    if other_slip:
+        stimulus.slip(cut_cycle, True, 3, pkt=1)
     result = stimulus.run()
     tags = [(w.pkt, w.kind, w.last) for w in result.windows]
     print(f"decision {decision}, cuts {result.cuts}, issues {result.issue_cycles}, tags {tags}, "
@@ -377,7 +379,8 @@ def test_cut_packet_hands_the_head_to_the_next_packet():
     assert result.cuts == [(cut_cycle + 1, 0, num_data - 1)]
     assert tags == [(0, 0, 0), (0, 1, 0), (0, 2, 0), (0, 2, 0), (0, 2, 0), (1, 0, 0), (1, 1, 0), (1, 2, 0), (1, 2, 1)]
 
-    # The head moves to the next packet after the cut cycle, and the slip accepted in the cut cycle holds one issue
+    # The head moves to the next packet after the cut cycle, and the cut holds the issue in the cycle after it
     assert result.issue_cycles[5] == cut_cycle + 2
-    assert result.slip_ack == [(issues[0] + 101, 0, 0, num_data + 1), (cut_cycle + 1, 1, 1, 3)]
+    other = [(cut_cycle + 1, 1, 1, 3)] if other_slip else []
+    assert result.slip_ack == [(issues[0] + 101, 0, 0, num_data + 1)] + other
     assert result.pkt_done == [(result.issue_cycles[-1] + framer.ISSUE_TO_DONE, 1)]
