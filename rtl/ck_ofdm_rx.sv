@@ -181,11 +181,7 @@ module ck_ofdm_rx
   logic out_early_end_lost;
 
   // Cut packet end
-  logic [1:0] end_wait_q;
-  logic [1:0][SYM_CNT_W-1:0] end_count_q;
-  logic [1:0][SYM_CNT_W-1:0] eq_count_q;
-  logic end_now;
-  logic end_q;
+  logic cut_end;
   logic [1:0] cut_lost;
   logic out_enable;
 
@@ -569,49 +565,21 @@ module ck_ofdm_rx
     .beat_pkt   (beat_pkt)
   );
 
-  // Count the data symbols that the equalizer delivers for each packet bit
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_count_q <= '0;
-    end else if (beat_valid) begin
-      if (beat.user.pkt_first) begin
-        eq_count_q[beat_pkt] <= '0;
-      end else if (beat.last) begin
-        eq_count_q[beat_pkt] <= eq_count_q[beat_pkt] + SYM_CNT_W'(1'b1);
-      end
-    end
-  end
+  ck_cut_end u_cut_end (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .seq_abort (seq_abort),
+    .cut       (cut),
+    .cut_data  (cut_data),
+    .beat_valid(beat_valid),
+    .beat      (beat),
+    .beat_pkt  (beat_pkt),
+    .end_now   (cut_end),
+    .lost      (cut_lost)
+  );
 
-  // Wait for the last issued symbol of a cut packet
-  assign end_now = beat_valid && beat.last && end_wait_q[beat_pkt]
-      && eq_count_q[beat_pkt] + SYM_CNT_W'(1'b1) == end_count_q[beat_pkt];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_wait_q  <= '0;
-      end_count_q <= '0;
-      end_q       <= 1'b0;
-    end else begin
-      for (int unsigned p = 0; p < 2; p++) begin
-        if (seq_abort) begin
-          end_wait_q[p] <= 1'b0;
-        end else if (cut[p] && cut_data[p] != '0) begin
-          end_wait_q[p]  <= 1'b1;
-          end_count_q[p] <= cut_data[p];
-        end else if (end_now && beat_pkt == p[0]) begin
-          end_wait_q[p] <= 1'b0;
-        end
-      end
-      end_q <= end_now;
-    end
-  end
-
-  // End the packet at the symbol buffer as a disable of one cycle does
-  assign out_enable = enable && !end_q;
-
-  for (genvar p = 0; p < 2; p++) begin : g_cut_lost
-    assign cut_lost[p] = cut[p] && cut_data[p] == '0;
-  end
+  // End a cut packet at the symbol buffer as a disable of one cycle does
+  assign out_enable = enable && !cut_end;
 
   ck_out_buffer #(
     .CFG(CFG)
@@ -691,10 +659,6 @@ module ck_ofdm_rx
     fft_valid == {NUM_ANT{fft_valid[0]}} && fft_first == {NUM_ANT{fft_first[0]}} &&
         fft_last == {NUM_ANT{fft_last[0]}} && fft_k == {NUM_ANT{fft_k[0]}} &&
         fft_exp == {NUM_ANT{fft_exp[0]}} && fft_tag == {NUM_ANT{fft_tag[0]}});
-  no_beat_at_cut_end : assert property (@(posedge clk) disable iff (!rst_n)
-    end_q |-> !beat_valid);
-  cut_known_before_its_last_symbol : assert property (@(posedge clk) disable iff (!rst_n)
-    beat_valid && beat.user.pkt_first |-> !end_wait_q[!beat_pkt]);
   freeze_and_release_apart : assert property (@(posedge clk) disable iff (!rst_n)
     !(det_freeze && (det_release || seq_release)));
 

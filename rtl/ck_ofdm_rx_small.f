@@ -49,4 +49,5 @@ rtl/ck_pilot_track.sv
 rtl/ck_equalize_lane.sv
 rtl/ck_equalize.sv
 rtl/ck_out_buffer.sv
+rtl/ck_cut_end.sv
 rtl/ck_ofdm_rx.sv
