@@ -63,6 +63,7 @@ package ck_regs_pkg;
 
   // Sticky status bits, bit 0 last
   typedef struct packed {
+    logic align_overrun;
     logic detect;
     logic false_trig;
     logic pkt_done;
@@ -84,7 +85,8 @@ package ck_regs_pkg;
   localparam int unsigned CNT_PACKET = 3;
   localparam int unsigned CNT_DROP = 4;
   localparam int unsigned CNT_MISMATCH = 5;
-  localparam int unsigned NUM_EVENT_COUNTERS = 6;
+  localparam int unsigned CNT_ALIGN_OVERRUN = 6;
+  localparam int unsigned NUM_EVENT_COUNTERS = 7;
   localparam int unsigned CNT_SAT_BASE = 8;
   localparam int unsigned NUM_COUNTERS = CNT_SAT_BASE + MAX_ANT;
   localparam int unsigned COUNTER_SLOTS = 16;

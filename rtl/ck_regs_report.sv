@@ -81,6 +81,7 @@ module ck_regs_report
     status_event.pkt_done = status.pkt_done;
     status_event.false_trig = status.false_trig;
     status_event.detect = status.detect;
+    status_event.align_overrun = status.align_overrun;
     status_clear = '0;
     if (register_write.valid && address == ADDR_STATUS) begin
       status_clear = STATUS_W'(merge('0, write_data, write_strobe));
@@ -113,6 +114,7 @@ module ck_regs_report
     counter_event[CNT_PACKET] = status.pkt_done;
     counter_event[CNT_DROP] = status.drop;
     counter_event[CNT_MISMATCH] = status.valid_mismatch;
+    counter_event[CNT_ALIGN_OVERRUN] = status.align_overrun;
     for (int antenna = 0; antenna < MAX_ANT; antenna++) begin
       counter_event[CNT_SAT_BASE+antenna] = status.saturated[antenna] && BUILT_ANTENNAS[antenna];
     end

@@ -185,14 +185,18 @@ module ck_regs_settings
     logic [11:0] period;
     logic [11:0] cyclic_prefix;
     logic [11:0] search_limit;
+    logic [11:0] align_span;
     period = staged_q.cp_long ? 12'd640 : 12'd576;
     cyclic_prefix = staged_q.cp_long ? 12'd128 : 12'd64;
     search_limit = period - 12'(staged_q.timing.nc) - 12'(2 * staged_q.timing.tol);
+    align_span = 12'(staged_q.timing.search_len) + 12'(staged_q.timing.backoff) +
+        12'(staged_q.timing.tol);
     staged_ok = staged_q.num_data != '0 && staged_q.ant_mask != '0 &&
         (staged_q.ant_mask & ~BUILT_ANTENNAS) == '0 && staged_q.timing.nc >= 7'd1 &&
         staged_q.timing.nc <= 7'd64 && staged_q.timing.tol <= 7'd64 &&
         12'(staged_q.timing.nc) + 12'(staged_q.timing.backoff) <= cyclic_prefix + 12'd1 &&
         staged_q.timing.search_len != '0 && 12'(staged_q.timing.search_len) <= search_limit &&
+        align_span <= period &&
         staged_q.timing.search_offset >= -12'sd256 && staged_q.timing.search_offset <= 12'sd255;
   end
 

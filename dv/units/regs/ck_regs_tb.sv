@@ -16,7 +16,7 @@ module ck_regs_tb
   output logic                      pready,
   output logic [APB_DATA_W-1:0]     prdata,
   output logic                      pslverr,
-  input  logic [8:0]                events,
+  input  logic [9:0]                events,
   input  logic [MAX_ANT-1:0]        saturated,
   input  logic                      result_valid,
   input  logic [15:0]               result_value,
@@ -27,6 +27,7 @@ module ck_regs_tb
   output logic [MAX_ANT-1:0]        ant_mask,
   output logic [6:0]                nc,
   output logic [7:0]                backoff,
+  output logic [9:0]                search_len,
   output logic [FFT_N-1:0]          pilot_mask,
   output logic [7:0]                plateau_frac,
   output logic [3:0]                short_code0,
@@ -65,6 +66,7 @@ module ck_regs_tb
     status.fft_ovf = events[5];
     status.valid_mismatch = events[6];
     status.early_end_lost = events[7];
+    status.align_overrun = events[9];
     status.saturated = saturated;
     status.coarse_valid = result_valid;
     status.coarse_angle = result_value;
@@ -83,6 +85,7 @@ module ck_regs_tb
   assign ant_mask = ctx_next.ant_mask;
   assign nc = ctx_next.timing.nc;
   assign backoff = ctx_next.timing.backoff;
+  assign search_len = ctx_next.timing.search_len;
   assign chest_par = ctx_next.chest;
   assign plateau_frac = det_par.plateau_frac;
   assign short_code0 = short_coef[0];

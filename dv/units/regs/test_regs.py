@@ -125,7 +125,7 @@ async def reset_values(dut):
     for half in range(TAP_SETS):
         for tap in range(TAP_SETS):
             expected[REGS.REG_SMOOTH_TAP(half, tap)] = int(reset_taps[half, tap]) & REGS.SMOOTH_TAP_MASK
-    for counter in (0, 1, 2, 3, 4, 5, 8, 9, 10, 11):
+    for counter in (0, 1, 2, 3, 4, 5, 6, 8, 9, 10, 11):
         expected[REGS.REG_CNT(counter)] = 0
     for address, value in expected.items():
         data, error = await apb.read(address)
@@ -142,7 +142,7 @@ async def unmapped_and_read_only(dut):
     apb = await start(dut)
     unused_tap_words = [REGS.REG_SMOOTH_TAP(h, TAP_SETS) for h in (0, 8)] + [REGS.REG_SMOOTH_TAP(8, 15) + 4]
     old_tap_words = [0x040, 0x060, 0x0A0]
-    for address in [0x01C, 0x03C, 0x0A4, 0x0C8, 0x120, 0x158, 0x15C, 0x170, 0x17C, 0x420, 0x680, 0x740, 0xFFC,
+    for address in [0x01C, 0x03C, 0x0A4, 0x0C8, 0x120, 0x15C, 0x170, 0x17C, 0x420, 0x680, 0x740, 0xFFC,
                     0x022, 0x182] + unused_tap_words + old_tap_words:
         data, error = await apb.read(address)
         assert error == 1 and data == 0, f"read of unmapped {address:#x}"
@@ -284,6 +284,37 @@ async def commit_check(dut):
 
 
 @cocotb.test()
+async def commit_check_alignment_margin(dut):
+    """SEARCH_LEN + BACKOFF + TOL at P is accepted and one more is refused, at both CP values."""
+    apb = await start(dut)
+    cases = []
+    for cp_long, period in ((0, 576), (1, 640)):
+        for nc, backoff, tol in ((1, 64 << cp_long, 0), (8, 40, 20), (2, 50, 30)):
+            longest = period - backoff - tol
+            assert longest <= period - nc - 2 * tol, "case breaks the search length rule"
+            cases.append((cp_long, nc, backoff, tol, longest, True))
+            cases.append((cp_long, nc, backoff, tol, longest + 1, False))
+    for cp_long, nc, backoff, tol, length, accepted in cases:
+        name = f"CP {64 << cp_long}, Nc {nc}, back-off {backoff}, tol {tol}, search length {length}"
+        staged = {
+            REGS.REG_PKT: cp_long | 1 << REGS.PKT_ANT_MASK_SHIFT | 4 << REGS.PKT_NUM_DATA_SHIFT,
+            REGS.REG_TIMING0: nc | backoff << REGS.TIMING0_BACKOFF_SHIFT | tol << REGS.TIMING0_TOL_SHIFT,
+            REGS.REG_TIMING1: (-32 & 0xFFF) | length << REGS.TIMING1_LEN_SHIFT,
+        }
+        for address, value in staged.items():
+            assert await apb.write(address, value) == 0
+        assert await apb.write(REGS.REG_COMMIT, REGS.COMMIT_COMMIT) == 0
+        status, _ = await apb.read(REGS.REG_STATUS)
+        refused = bool(status & REGS.STATUS_CFG_ERR)
+        assert refused != accepted, f"{name}: {'refused' if refused else 'accepted'}"
+        if accepted:
+            await ClockCycles(dut.clk, 1)
+            assert int(dut.search_len.value) == length, f"{name}: committed search length differs"
+        assert await apb.write(REGS.REG_STATUS, REGS.STATUS_CFG_ERR) == 0
+        dut._log.info(f"commit check: {name} {'accepted' if accepted else 'refused'}")
+
+
+@cocotb.test()
 async def status_counters_irq(dut):
     """Sticky status, write-one-to-clear, counters and the interrupt."""
     apb = await start(dut)
@@ -338,6 +369,41 @@ async def status_counters_irq(dut):
     await apb_task
     status, _ = await apb.read(REGS.REG_STATUS)
     assert status & REGS.STATUS_FALSE_TRIG, "clear won against a simultaneous event"
+
+
+@cocotb.test()
+async def align_overrun_status_and_counter(dut):
+    """The alignment overrun sets its sticky bit, raises the interrupt when enabled and counts in counter 6."""
+    apb = await start(dut)
+    for _ in range(3):
+        await pulse_events(dut, 1 << 9)
+    status, _ = await apb.read(REGS.REG_STATUS)
+    assert status == REGS.STATUS_ALIGN_OVERRUN, f"STATUS reads {status:#x}"
+    data, _ = await apb.read(REGS.REG_CNT(REGS.CNT_ALIGN_OVERRUN))
+    assert data == 3, f"counter 6 reads {data}"
+    for counter in (0, 1, 2, 3, 4, 5, 8):
+        data, _ = await apb.read(REGS.REG_CNT(counter))
+        assert data == 0, f"counter {counter} counted an alignment overrun"
+    assert int(dut.irq.value) == 0
+    assert await apb.write(REGS.REG_IRQ_EN, REGS.STATUS_ALIGN_OVERRUN) == 0
+    await ClockCycles(dut.clk, 1)
+    assert int(dut.irq.value) == 1, "irq low with the overrun bit enabled"
+    pending, _ = await apb.read(REGS.REG_IRQ_PENDING)
+    assert pending == REGS.STATUS_ALIGN_OVERRUN
+    assert await apb.write(REGS.REG_STATUS, REGS.STATUS_ALIGN_OVERRUN) == 0
+    await ClockCycles(dut.clk, 1)
+    assert int(dut.irq.value) == 0, "irq high after the overrun bit was cleared"
+
+    # Clear the counter in the cycle of an event: it reads 1
+    apb_task = cocotb.start_soon(apb.access(REGS.REG_CNT_CLEAR, 1 << REGS.CNT_ALIGN_OVERRUN, True))
+    await RisingEdge(dut.penable)
+    dut.events.value = 1 << 9
+    await FallingEdge(dut.clk)
+    dut.events.value = 0
+    await apb_task
+    data, _ = await apb.read(REGS.REG_CNT(REGS.CNT_ALIGN_OVERRUN))
+    assert data == 1, f"clear with a simultaneous overrun gave {data}"
+    dut._log.info("alignment overrun: sticky bit, interrupt and counter 6 as documented")
 
 
 @cocotb.test()
