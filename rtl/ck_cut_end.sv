@@ -2,9 +2,7 @@
 
 module ck_cut_end
   import ck_pkg::*;
-#(
-    parameter type beat_t = ck_axis_beat_t
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -13,9 +11,10 @@ module ck_cut_end
     input logic [1:0]                cut,
     input logic [1:0][SYM_CNT_W-1:0] cut_data,
 
-    input logic  beat_valid,
-    input beat_t beat,
-    input logic  beat_pkt,
+    input logic beat_valid,
+    input logic beat_first,
+    input logic beat_last,
+    input logic beat_pkt,
 
     output logic       end_now,
     output logic [1:0] lost
@@ -33,16 +32,16 @@ module ck_cut_end
     if (!rst_n) begin
       delivered_q <= '0;
     end else if (beat_valid) begin
-      if (beat.user.pkt_first) begin
+      if (beat_first) begin
         delivered_q[beat_pkt] <= '0;
-      end else if (beat.last) begin
+      end else if (beat_last) begin
         delivered_q[beat_pkt] <= delivered_q[beat_pkt] + SYM_CNT_W'(1'b1);
       end
     end
   end
 
   // Find the last beat of a cut packet's last issued symbol
-  assign last_symbol = beat_valid && beat.last && wait_q[beat_pkt]
+  assign last_symbol = beat_valid && beat_last && wait_q[beat_pkt]
       && delivered_q[beat_pkt] + SYM_CNT_W'(1'b1) == target_q[beat_pkt];
 
   // Wait for each cut packet that issued data windows
@@ -83,7 +82,7 @@ module ck_cut_end
   else $error("ck_cut_end: a beat arrives in the cycle that ends a cut packet");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid && beat.user.pkt_first |-> !wait_q[!beat_pkt])
+      beat_valid && beat_first |-> !wait_q[!beat_pkt])
   else $error("ck_cut_end: packet %0d starts while the cut packet before it still waits", beat_pkt);
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({end_now, wait_q}))

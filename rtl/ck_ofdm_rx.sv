@@ -572,7 +572,8 @@ module ck_ofdm_rx
     .cut       (cut),
     .cut_data  (cut_data),
     .beat_valid(beat_valid),
-    .beat      (beat),
+    .beat_first(beat.user.pkt_first),
+    .beat_last (beat.last),
     .beat_pkt  (beat_pkt),
     .end_now   (cut_end),
     .lost      (cut_lost)

@@ -49,7 +49,8 @@ module ck_cut_end_tb
       .cut       (cut),
       .cut_data  (cut_data),
       .beat_valid(beat_valid),
-      .beat      (beat),
+      .beat_first(beat_first),
+      .beat_last (beat_last),
       .beat_pkt  (beat_pkt),
       .end_now   (end_now),
       .lost      (lost)
