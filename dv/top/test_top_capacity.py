@@ -10,12 +10,14 @@ from top_checks import (BUILD_MASK, check_results, check_strobes, configure, fai
                         packets_entered)
 from top_env import MAX_CYCLES, NUM_ANT, Runner, check_assertions, start
 
-# Worst case of the alignment buffer's capacity check: CP 128, Nc 2, back-off 127, tolerance 0
-WORST = tc.WorstCase(cp_long=1, nc=2, backoff=127, tol=0, search_len=638)
-FIRST_READ_DISTANCE = 985
-EARLY_SLIPS = 76
+# Worst case of the alignment buffer's capacity check: CP 128, Nc 2, back-off 127, tolerance 0, and the longest
+# search that the commit check then accepts, which puts the first LS1 read 923 pairs behind the write side when
+# theta1 is even and 922 when it is odd
+WORST = tc.WorstCase(cp_long=1, nc=2, backoff=127, tol=0, search_len=513)
+FIRST_READ_DISTANCE = {0: 923, 1: 922}
+FULL_RUN_SLIPS = 76
 
-SLIPS = int(os.environ.get("CK_CAPACITY_SLIPS", str(EARLY_SLIPS)))
+SLIPS = int(os.environ.get("CK_CAPACITY_SLIPS", str(FULL_RUN_SLIPS)))
 CAPACITY_SYMBOLS = tc.symbols_for(SLIPS)
 SEED = "top/capacity"
 
@@ -25,7 +27,7 @@ def log(dut, message):
 
 
 def check_plan(dut, expected, config):
-    """Check that the model's packet is the worst case with the largest run of early slips that fits."""
+    """Check that the model's packet is the worst case with its run of early slips and no cut."""
     ok = [p for p in expected.packets if p.decision.ok]
     assert len(ok) == 1 and len(expected.packets) == 1, f"capacity: the model received {len(ok)} packets, needs 1"
     packet = ok[0]
@@ -33,30 +35,31 @@ def check_plan(dut, expected, config):
     theta_s = packet.fall + config.timing.search_offset
     assert (decision.theta1, decision.p1) == (theta_s, theta_s + WORST.search_len - 1), (
         f"capacity: theta1 {decision.theta1} and p1 {decision.p1} are not the ends of the search from {theta_s}")
-    assert len(packet.windows) == config.num_data + 2, f"capacity: the model issued {len(packet.windows)} windows"
+    assert len(packet.windows) == config.num_data + 2 and packet.cut is None, (
+        f"capacity: the model issued {len(packet.windows)} windows and cut the packet at {packet.cut}")
     late = [target for _, is_late, target in packet.slips if is_late]
     early = [target for _, is_late, target in packet.slips if not is_late]
     assert not late and len(early) == SLIPS, (
         f"capacity: the model accepts early slips at {early} and late ones at {late}, the test needs {SLIPS} early ones")
 
-    # Expect the derived distances: the first LS1 read, then one sample more for each early slip
+    # Expect the derived distances: the first LS1 read, then one sample more for each early slip, as no slip of
+    # the reset pilot table holds an issue
     distances = tc.read_distances(packet)
     start = packet.windows[0].start
-    derived = FIRST_READ_DISTANCE + (start >> 1) - ((start - SLIPS) >> 1)
-    assert distances[0] == FIRST_READ_DISTANCE, (
-        f"capacity: LS1 is first read {distances[0]} pairs behind the write side, derived {FIRST_READ_DISTANCE}")
-    assert max(distances) == derived < tc.BUFFER_PAIRS, (
+    first = FIRST_READ_DISTANCE[decision.theta1 & 1]
+    derived = first + (start >> 1) - ((start - SLIPS) >> 1)
+    assert distances[0] == first, (
+        f"capacity: LS1 is first read {distances[0]} pairs behind the write side, derived {first}")
+    assert max(distances) == derived <= tc.READ_LIMIT, (
         f"capacity: windows are read up to {max(distances)} pairs behind the write side, derived {derived}")
-    assert SLIPS != EARLY_SLIPS or derived == tc.BUFFER_PAIRS - 1, (
-        f"capacity: {EARLY_SLIPS} early slips leave {tc.BUFFER_PAIRS - 1 - derived} pairs of the buffer unused")
     log(dut, f"model: {SLIPS} early slips at windows {early[0]} to {early[-1]}, read distance "
              f"{distances[0]} pairs at LS1 and {max(distances)} at most, {len(expected.beats)} beats")
 
 
 @cocotb.test()
 async def capacity_worst_case_early_slips(dut):
-    """CP 128, Nc 2, back-off 127, tolerance 0, theta1 and p1 at the two ends of the search, and a run of early
-    slips, at most the 76 that the alignment buffer absorbs: every beat, strobe and result register as the model."""
+    """CP 128, Nc 2, back-off 127, tolerance 0, search length 513, theta1 and p1 at the two ends of the search, and
+    a run of early slips: no cut, and every beat, strobe and result register as the model."""
     assert NUM_ANT == 1, f"the capacity test runs on the one-antenna build, this one has {NUM_ANT}"
     tables = model_tables()
     samples, config = tc.worst_capture(lambda text: log(dut, text), tables, WORST, CAPACITY_SYMBOLS, SEED)

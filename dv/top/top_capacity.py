@@ -9,7 +9,7 @@ import top_packets as tp
 from top_checks import quiet
 from top_env import MAX_CYCLES, NUM_ANT, wait_stimulus_done
 
-BUFFER_PAIRS = 1024
+READ_LIMIT = 1022
 OFFSET_HZ = 1.5e6
 SNR_DB = 30.0
 LEAD = 300
