@@ -36,7 +36,8 @@ module ck_ofdm_rx_tb
   localparam int unsigned PAIR_W = $bits(ck_sample_pair_t);
   localparam int unsigned STIM_W = MAX_ANT + MAX_ANT * PAIR_W;
   localparam int unsigned BEAT_W = 2 * $bits(ck_lane_t);
-  localparam int unsigned MAX_CYCLES = 1 << 16;
+  localparam int unsigned MAX_CYCLES = 1 << 18;
+  localparam int unsigned INDEX_W = $clog2(MAX_CYCLES);
   localparam realtime HALF_PERIOD = 1.0;
   localparam realtime VIEW_DELAY = HALF_PERIOD / 2;
 
@@ -194,7 +195,7 @@ module ck_ofdm_rx_tb
 
   // Drive the antenna ports
   always_comb begin
-    stim_word = streaming ? stim_mem[stim_index[15:0]] : '0;
+    stim_word = streaming ? stim_mem[stim_index[INDEX_W-1:0]] : '0;
     for (int a = 0; a < NUM_ANT; a++) begin
       ant_valid[a] = stim_word[MAX_ANT*PAIR_W+a];
       ant_data[a]  = stim_word[a*PAIR_W+:PAIR_W];
@@ -204,7 +205,7 @@ module ck_ofdm_rx_tb
   // Drive the stream ready
   always_comb begin
     if (ready_index < ready_length) begin
-      m_axis_tready = ready_mem[ready_index[15:0]];
+      m_axis_tready = ready_mem[ready_index[INDEX_W-1:0]];
     end else begin
       m_axis_tready = ready_default;
     end

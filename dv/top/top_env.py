@@ -16,7 +16,10 @@ NUM_ANT = int(os.environ.get("CK_NUM_ANT", "1"))
 BUILD_DIR = Path(os.environ.get("CK_BUILD_DIR", "."))
 MAX_ANT = 4
 PAIR_BITS = 48
+
+# Usual run length, and the longest run that the harness memory holds
 MAX_CYCLES = 1 << 16
+HARNESS_CYCLES = 1 << 18
 
 
 @dataclass
@@ -168,7 +171,7 @@ class Runner:
         run_id = self.run_id
         cycles = 0 if stimulus is None else len(stimulus[0])
         ready_cycles = 0 if ready is None else len(ready)
-        assert cycles <= MAX_CYCLES and ready_cycles <= MAX_CYCLES, "run too long for the harness"
+        assert cycles <= HARNESS_CYCLES and ready_cycles <= HARNESS_CYCLES, "run too long for the harness"
         if cycles:
             write_stimulus(self.path("stim", run_id, "hex"), *stimulus)
         if ready_cycles:
