@@ -79,8 +79,8 @@ $(eval $(call top_run,tone,small,test_top_acquisition,tone_then_packet))
 $(eval $(call top_run,inputs-masked,large,test_top_inputs_rules,saturation_masked))
 $(eval $(call top_run,inputs-disabled,large,test_top_inputs_rules,valid_mismatch_only))
 
-# Alignment buffer capacity at the worst accepted timing settings: three early slips in CI, then all 76
-# that the buffer absorbs, a 462-symbol packet that runs for about 30 minutes outside CI
+# Alignment buffer capacity at the worst accepted timing settings: three early slips in CI, then 76 in a
+# 462-symbol packet that runs for about 30 minutes outside CI
 CAPACITY_RUN = $(SIM_RUN) $(TOP_small) --test-module test_top_capacity --env COCOTB_TEST_FILTER=capacity_worst_case
 test-top-capacity-small:
 	$(CAPACITY_RUN) --name top_capacity_small --env CK_CAPACITY_SLIPS=3 --plusarg top_dir=$(abspath $(BUILD))/sim/top_capacity_small
@@ -89,6 +89,13 @@ TESTS += test-top-capacity-small
 .PHONY: test-top-capacity-full-small
 test-top-capacity-full-small:
 	$(CAPACITY_RUN) --name top_capacity_full_small --env CK_CAPACITY_SLIPS=76 --plusarg top_dir=$(abspath $(BUILD))/sim/top_capacity_full_small
+
+# Alignment overrun: a 680-symbol packet whose slips hold issues is cut after about 110 of them, then a short
+# packet is received. About 200,000 cycles, so it runs outside CI.
+.PHONY: test-top-overrun-full-small
+test-top-overrun-full-small:
+	$(SIM_RUN) --name top_overrun_full_small $(TOP_small) --test-module test_top_overrun \
+	  --plusarg top_dir=$(abspath $(BUILD))/sim/top_overrun_full_small
 
 .PHONY: test-top-large-repeats $(TOP_LARGE_REPEATS)
 test-top-large-repeats: $(TOP_LARGE_REPEATS)
