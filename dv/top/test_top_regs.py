@@ -13,7 +13,7 @@ BUILD_MASK = (1 << NUM_ANT) - 1
 # Smoothing windows, one set per half-width h of taps 0 to SMOOTH_HALF
 SMOOTH_SETS = REGS.SMOOTH_HALF + 1
 SMOOTH_TAPS = REGS.SMOOTH_HALF + 1
-COUNTERS = [0, 1, 2, 3, 4, 5, 8, 9, 10, 11]
+COUNTERS = [0, 1, 2, 3, 4, 5, 6, 8, 9, 10, 11]
 
 # Writable bits of every read-write register
 RW_MASKS = {
@@ -50,7 +50,7 @@ READ_ONLY = [REGS.REG_ID, REGS.REG_STATE, REGS.REG_IRQ_PENDING] + RESULTS + [REG
 WRITE_ONLY = [REGS.REG_COMMIT, REGS.REG_CNT_CLEAR]
 
 # Addresses between and beyond the mapped ones, and unaligned ones
-UNMAPPED = [0x01C, 0x03C, 0x0A4, 0x0BC, 0x0C8, 0x0FC, 0x120, 0x138, 0x158, 0x15C, 0x170, 0x3FC,
+UNMAPPED = [0x01C, 0x03C, 0x0A4, 0x0BC, 0x0C8, 0x0FC, 0x120, 0x138, 0x15C, 0x170, 0x3FC,
             REGS.REG_SMOOTH_TAP(0, SMOOTH_TAPS), REGS.REG_SMOOTH_TAP(8, 15), REGS.REG_SMOOTH_TAP(8, 15) + 4,
             0x420, 0x4FC, 0x680, 0x6FC, 0x740, 0x800, 0xFFC, 0x005, 0x402, 0x703]
 
@@ -292,6 +292,15 @@ def commit_cases():
                           staged(cp_long=cp_long, nc=nc, backoff=backoff, tol=tol, length=longest), True))
             cases.append((f"cp_long {cp_long} nc {nc} tol {tol} search_len {longest + 1}",
                           staged(cp_long=cp_long, nc=nc, backoff=backoff, tol=tol, length=longest + 1), False))
+
+    # Search length, back-off and tolerance together, which keeps the alignment buffer's margin for slips
+    for cp_long, nc, backoff, tol in ((0, 1, 64, 0), (1, 2, 127, 0), (0, 8, 40, 20), (1, 1, 0, 64)):
+        longest = min(period[cp_long] - nc - 2 * tol, period[cp_long] - backoff - tol)
+        name = f"cp_long {cp_long} nc {nc} backoff {backoff} tol {tol} search_len"
+        cases.append((f"{name} {longest}",
+                      staged(cp_long=cp_long, nc=nc, backoff=backoff, tol=tol, length=longest), True))
+        cases.append((f"{name} {longest + 1}",
+                      staged(cp_long=cp_long, nc=nc, backoff=backoff, tol=tol, length=longest + 1), False))
     cases += [
         ("search_offset -256", staged(offset=-256), True),
         ("search_offset -257", staged(offset=-257), False),

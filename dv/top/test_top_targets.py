@@ -27,7 +27,7 @@ def run_expected(run):
     """The model's packets, strobes and counters of a run in the form the packet tests use."""
     result = run.result
     return tp.Expected(beats=result.beats, packets=result.packets, events=result.events,
-                       configs=[run.config] * len(result.packets))
+                       configs=[run.config] * len(result.packets), cuts=result.cuts)
 
 
 async def read_words(apb, read):
@@ -86,7 +86,7 @@ async def stream_run(dut, apb, runner, tables, run, what):
     # Compare the counters
     counters = {REGS.CNT_DETECT: expected.detections, REGS.CNT_FALSE_TRIG: expected.false_triggers,
                 REGS.CNT_SYNC_FAIL: expected.sync_failures, REGS.CNT_PACKET: packets_issued(expected),
-                REGS.CNT_DROP: 0}
+                REGS.CNT_DROP: 0, REGS.CNT_ALIGN_OVERRUN: expected.overruns}
     for n, value in counters.items():
         seen = await apb.read_ok(REGS.REG_CNT(n))
         if seen != value:

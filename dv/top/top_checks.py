@@ -156,7 +156,7 @@ async def check_results(apb, expected, what, drops=0, mismatches=0):
             wrong.append(f"{address:#05x} reads {seen:#x}, model {value:#x}")
     counters = {REGS.CNT_DETECT: expected.detections, REGS.CNT_FALSE_TRIG: expected.false_triggers,
                 REGS.CNT_SYNC_FAIL: expected.sync_failures, REGS.CNT_PACKET: packets_issued(expected),
-                REGS.CNT_DROP: drops, REGS.CNT_MISMATCH: mismatches}
+                REGS.CNT_DROP: drops, REGS.CNT_MISMATCH: mismatches, REGS.CNT_ALIGN_OVERRUN: expected.overruns}
     for n, value in counters.items():
         seen = await apb.read_ok(REGS.REG_CNT(n))
         if seen != value:
@@ -165,7 +165,8 @@ async def check_results(apb, expected, what, drops=0, mismatches=0):
     overflow = any(any(p.overflow) for p in expected.packets if p.decision.ok)
     want = {REGS.STATUS_DETECT: True, REGS.STATUS_PKT_DONE: True, REGS.STATUS_SYNC_FAIL: expected.sync_failures > 0,
             REGS.STATUS_FALSE_TRIG: expected.false_triggers > 0, REGS.STATUS_FFT_OVF: overflow,
-            REGS.STATUS_DROP: drops > 0, REGS.STATUS_VALID_MISMATCH: mismatches > 0, REGS.STATUS_CFG_ERR: False}
+            REGS.STATUS_DROP: drops > 0, REGS.STATUS_VALID_MISMATCH: mismatches > 0, REGS.STATUS_CFG_ERR: False,
+            REGS.STATUS_ALIGN_OVERRUN: expected.overruns > 0}
     for bit, value in want.items():
         if bool(status & bit) != value:
             wrong.append(f"STATUS bit {bit:#x} is {bool(status & bit)}, model {value}")

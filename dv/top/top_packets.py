@@ -40,7 +40,8 @@ def settings(num_ant, cp_long=0, num_data=4, nc=48, backoff=8, tol=16, offset=-3
     config.timing.backoff = backoff
     config.timing.tol = tol
     config.timing.search_offset = offset
-    config.timing.search_len = length if length is not None else config.period - nc - 2 * tol
+    longest = min(config.period - nc - 2 * tol, config.period - backoff - tol)
+    config.timing.search_len = length if length is not None else longest
 
     # Keep most weights below saturation so that the weight bits are compared
     config.eq.weight_scale = 1
@@ -96,6 +97,7 @@ class Expected:
     packets: list
     events: list
     configs: list = field(default_factory=list)
+    cuts: list = field(default_factory=list)
 
     @property
     def detections(self):
@@ -110,6 +112,11 @@ class Expected:
         return sum(1 for kind, _ in self.events if kind == "sync_fail")
 
     @property
+    def overruns(self):
+        """Cycles in which the framer cut at least one packet."""
+        return len({cycle for cycle, _, _ in self.cuts})
+
+    @property
     def packets_done(self):
         return sum(1 for kind, _ in self.events if kind == "pkt_end")
 
@@ -118,14 +125,15 @@ def expected_single(samples, tables, config):
     require_model()
     result = rx.receive(samples, tables, config)
     return Expected(beats=result.beats, packets=result.packets, events=result.events,
-                    configs=[config] * max(1, len(result.packets)))
+                    configs=[config] * max(1, len(result.packets)), cuts=result.cuts)
 
 
 def expected_sequence(samples, tables, configs):
     """Receive packets with their own committed settings, one config per detected packet."""
     require_model()
     result = rx.receive_packets(samples, tables, configs)
-    return Expected(beats=result.beats, packets=result.packets, events=result.events, configs=result.configs)
+    return Expected(beats=result.beats, packets=result.packets, events=result.events, configs=result.configs,
+                    cuts=result.cuts)
 
 
 def result_registers(packet, config):
