@@ -122,6 +122,8 @@ module ck_ofdm_rx
   ck_tag_t win_tag;
   logic pkt_done;
   logic pkt_done_pkt;
+  logic [1:0] cut;
+  logic [1:0][SYM_CNT_W-1:0] cut_data;
 
   // FFT
   logic [NUM_ANT-1:0] fft_valid;
@@ -177,6 +179,11 @@ module ck_ofdm_rx
   logic beat_pkt;
   logic out_drop;
   logic out_early_end_lost;
+
+  // Cut packet end
+  logic cut_end;
+  logic [1:0] cut_lost;
+  logic out_enable;
 
   // Gather the APB request
   always_comb begin
@@ -410,7 +417,9 @@ module ck_ofdm_rx
     .win_data        (win_data),
     .win_tag         (win_tag),
     .pkt_done        (pkt_done),
-    .pkt_done_pkt    (pkt_done_pkt)
+    .pkt_done_pkt    (pkt_done_pkt),
+    .cut             (cut),
+    .cut_data        (cut_data)
   );
 
   // Transform every antenna
@@ -556,12 +565,29 @@ module ck_ofdm_rx
     .beat_pkt   (beat_pkt)
   );
 
+  ck_cut_end u_cut_end (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .seq_abort (seq_abort),
+    .cut       (cut),
+    .cut_data  (cut_data),
+    .beat_valid(beat_valid),
+    .beat_first(beat.user.pkt_first),
+    .beat_last (beat.last),
+    .beat_pkt  (beat_pkt),
+    .end_now   (cut_end),
+    .lost      (cut_lost)
+  );
+
+  // End a cut packet at the symbol buffer as a disable of one cycle does
+  assign out_enable = enable && !cut_end;
+
   ck_out_buffer #(
     .CFG(CFG)
   ) u_out_buffer (
     .clk           (clk),
     .rst_n         (rst_n),
-    .enable        (enable),
+    .enable        (out_enable),
     .beat_valid    (beat_valid),
     .beat          (beat),
     .beat_pkt      (beat_pkt),
@@ -588,7 +614,8 @@ module ck_ofdm_rx
     status.drop = out_drop;
     status.fft_ovf = sym_ready && sym_ovf;
     status.valid_mismatch = valid_mismatch;
-    status.early_end_lost = out_early_end_lost;
+    status.early_end_lost = out_early_end_lost || |cut_lost;
+    status.align_overrun = |cut;
     status.saturated[NUM_ANT-1:0] = sat_strobe;
     status.coarse_valid = acq_valid;
     status.coarse_angle = acq_angle;
