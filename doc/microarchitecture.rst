@@ -96,7 +96,7 @@ Alignment buffer and framer (``ck_align_buffer``, ``ck_framer``)
    acknowledges each slip it accepts on ``slip_ack``, and emits ``pkt_done``
    with the packet bit after the last window of a packet. It cuts a packet
    whose next window the write side is about to overwrite and reports it on
-   ``cut`` and ``cut_data``, and the top level then ends that packet at the
+   ``cut`` and ``cut_data``, and ``ck_cut_end`` then ends that packet at the
    symbol buffer.
 
 FFT (``ck_fft``, one per antenna)

@@ -287,7 +287,8 @@ Overrun
 
 Cut packets below the framer
    The windows of a cut packet that were issued run through the units below
-   as usual, and the top level then ends the packet at the symbol buffer.
+   as usual, and ``ck_cut_end`` at the top level then ends the packet at the
+   symbol buffer.
    For each packet bit it counts the data symbols that the equalizer
    delivers, that is the beats with ``last`` set, from 0 at the packet's
    beat with ``pkt_first``. After ``cut[p]`` with ``cut_data[p]`` of ``n``
