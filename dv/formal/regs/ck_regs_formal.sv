@@ -162,6 +162,7 @@ module ck_regs_formal
   assign staged_valid = num_data != 0 && ant_mask != 0 && (ant_mask & ~BUILT_ANTENNAS) == 0
       && nc >= 1 && nc <= 64 && tol <= 64 && int'(nc) + int'(backoff) <= prefix + 1
       && search_len >= 1 && int'(search_len) <= period - int'(nc) - 2 * int'(tol)
+      && int'(search_len) + int'(backoff) + int'(tol) <= period
       && search_offset >= -256 && search_offset <= 255;
 
   // Classify commits

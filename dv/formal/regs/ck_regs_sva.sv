@@ -107,6 +107,7 @@ module ck_regs_sva
   assign staged_valid = num_data != 0 && ant_mask != 0 && (ant_mask & ~BUILT_ANTENNAS) == 0
       && nc >= 1 && nc <= 64 && tol <= 64 && int'(nc) + int'(backoff) <= prefix + 1
       && search_len >= 1 && int'(search_len) <= period - int'(nc) - 2 * int'(tol)
+      && int'(search_len) + int'(backoff) + int'(tol) <= period
       && search_offset >= -256 && search_offset <= 255;
 
   assign commit = write && apb_req.paddr == ADDR_COMMIT && apb_req.pstrb[0] && apb_req.pwdata[0];
