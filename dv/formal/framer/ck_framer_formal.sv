@@ -42,6 +42,7 @@ module ck_framer_formal
     input logic [PIDX_W-1:0] state_read_pidx,
     input logic state_read_odd,
     input ck_tag_t state_next_tag,
+    input logic [1:0] state_over,
 
     // Registers of the copy that never sees discarded slips
     input logic [1:0] reference_active,
@@ -58,7 +59,8 @@ module ck_framer_formal
     input logic [PAIR_IDX_W:0] reference_read_count,
     input logic [PIDX_W-1:0] reference_read_pidx,
     input logic reference_read_odd,
-    input ck_tag_t reference_next_tag
+    input ck_tag_t reference_next_tag,
+    input logic [1:0] reference_over
 );
 
   localparam int unsigned NUM_ANT = CK_CFG_BUILD.num_ant;
@@ -307,15 +309,22 @@ module ck_framer_formal
   // Keep the write side away from the cut
   // The framer cuts a packet whose next window falls ALIGN_CUT_LEAD pairs behind the write
   // side, which these properties leave out. The harness's start can trail the framer's by a
-  // window or lead it by a late slip, so the bound keeps three pairs of room. A narrowed
-  // sample index cannot reach the cut, and there the contract is left out.
-  if (ALIGN_CUT_LEAD < 2 ** (PIDX_W - 1)) begin : g_cut_contract
+  // window or lead it by a late slip, so the bound keeps three pairs of room. The write side
+  // also stays within a quarter of the index space ahead of the window, so that the lead does
+  // not wrap between the two starts. A narrowed sample index cannot reach the cut, and there
+  // the contract is left out.
+  if (ALIGN_CUT_LEAD < 2 ** (PIDX_W - 2)) begin : g_cut_contract
     localparam logic [PIDX_W-1:0] LEAD_LIMIT = PIDX_W'(ALIGN_CUT_LEAD - 3);
+    localparam logic [PIDX_W-1:0] LEAD_FLOOR = PIDX_W'(-(2 ** (PIDX_W - 2)));
+
+    logic [1:0][PIDX_W-1:0] harness_lead;
 
     always_comb begin
       for (int p = 0; p < 2; p++) begin
+        harness_lead[p] = buf_wr_next_pidx - PIDX_W'(expect_start[p] >> 1);
         if (started && rst_n && live[p]) begin
-          assume ($signed(buf_wr_next_pidx - PIDX_W'(expect_start[p] >> 1)) < $signed(LEAD_LIMIT));
+          assume ($signed(harness_lead[p]) < $signed(LEAD_LIMIT)
+              && $signed(harness_lead[p]) > $signed(LEAD_FLOOR));
         end
       end
     end
@@ -518,6 +527,7 @@ module ck_framer_formal
         helper_flight : assert (!live[p] || !in_flight[p] || (flight_start == expect_start[p]
             && state_next_tag.slip == expect_slipped[p]));
         helper_record : assert (!live[p] || !state_active[p] || record_ok[p]);
+        helper_no_cut : assert (!live[p] || !state_over[p]);
       end
     end
   end
@@ -600,7 +610,7 @@ module ck_framer_formal
             && reference_read_count == state_read_count
             && reference_read_pidx == state_read_pidx
             && reference_read_odd == state_read_odd
-            && reference_next_tag == state_next_tag);
+            && reference_next_tag == state_next_tag && reference_over == state_over);
       end
     end
 

@@ -14,3 +14,4 @@ connect -set reference_read_count g_miter.u_reference.read_count_q
 connect -set reference_read_pidx g_miter.u_reference.read_pidx_q
 connect -set reference_read_odd g_miter.u_reference.read_odd_q
 connect -set reference_next_tag g_miter.u_reference.next_tag_q
+connect -set reference_over g_miter.u_reference.over_q

@@ -14,3 +14,4 @@ connect -set state_read_count u_dut.read_count_q
 connect -set state_read_pidx u_dut.read_pidx_q
 connect -set state_read_odd u_dut.read_odd_q
 connect -set state_next_tag u_dut.next_tag_q
+connect -set state_over u_dut.over_q
