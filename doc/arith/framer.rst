@@ -261,8 +261,8 @@ Overrun
    affected, so a packet whose decision arrived while ``p`` was still being
    issued is issued as usual, and so is a later one. The cut holds every
    issue in cycle ``t + 1`` (issue rule 4), so the other packet's next window
-   leaves in cycle ``t + 2`` at the earliest. A window of ``p``
-   already issued completes its 256 cycles.
+   leaves in cycle ``t + 2`` at the earliest. A window of ``p`` already
+   issued completes its 256 cycles.
 
    In cycle ``t + 1`` the framer strobes ``cut[p]`` and holds in
    ``cut_data[p]`` the number of data windows of ``p`` that it issued, which
@@ -281,17 +281,17 @@ Overrun
    A decision must arrive while its LS1 window's first pair is less than
    1,021 pairs behind the write side, that is ``wr_next_pidx -
    (dec_start_sidx >> 1)`` below 1,021 in the decision cycle. With the
-   decision latency of fine timing and the commit check it is at most 920. An assertion
-   checks this, and a further assertion checks that the write side never
-   passes a pair that an active record or the window being read still needs.
+   decision latency of fine timing and the commit check it is at most 920.
+   An assertion checks this, and a further assertion checks that the write
+   side never passes a pair that an active record or the window being read
+   still needs.
 
 Cut packets below the framer
    The windows of a cut packet that were issued run through the units below
    as usual, and ``ck_cut_end`` at the top level then ends the packet at the
-   symbol buffer.
-   For each packet bit it counts the data symbols that the equalizer
-   delivers, that is the beats with ``last`` set, from 0 at the packet's
-   beat with ``pkt_first``. After ``cut[p]`` with ``cut_data[p]`` of ``n``
+   symbol buffer. For each packet bit it counts the data symbols that the
+   equalizer delivers, that is the beats with ``last`` set, from 0 at the
+   packet's beat with ``pkt_first``. After ``cut[p]`` with ``cut_data[p]`` of ``n``
    above 0, it holds the symbol buffer's ``enable`` input low for one cycle,
    the cycle after the equalizer's beat that ends the packet's ``n``-th data
    symbol. The symbol buffer then ends the packet under its early-end rule:
@@ -471,6 +471,30 @@ Ports
      - out
      - strobe for each packet bit whose packet was cut, and the number of
        its data windows issued (10 bits each)
+
+.. list-table:: ``ck_cut_end``
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``seq_abort``
+     - in
+     - forget every pending end
+   * - ``cut[1:0]``, ``cut_data[1:0]``
+     - in
+     - cut packets from the framer
+   * - ``beat_valid``, ``beat_first``, ``beat_last``, ``beat_pkt``
+     - in
+     - the equalizer's beat, its ``pkt_first`` and ``last`` flags and its
+       packet bit
+   * - ``end_now``
+     - out
+     - hold the symbol buffer's ``enable`` low in this cycle
+   * - ``lost[1:0]``
+     - out
+     - a cut packet left no beat to mark, to ``EARLY_END_LOST``
 
 .. list-table:: ``ck_rx_ctrl``
    :header-rows: 1
