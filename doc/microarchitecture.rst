@@ -116,8 +116,10 @@ Bin store (``ck_bin_store``)
 
 Channel estimator (``ck_chest``)
    Reads LS1 and LS2 slots, owns the channel SRAM, and offers a read port
-   (``ch_rd_*``, two bins for every antenna) to the equalizer. Emits
-   ``chest_done`` with the packet bit once the final estimate is written, one
+   (``ch_rd_*``, two bins for every antenna) to the equalizer. The LS1 pass
+   also measures the channel's spread in delay and chooses one of three
+   smoothing window sets for the LS2 pass. Emits ``chest_done`` with the
+   packet bit and the chosen set once the final estimate is written, one
    NCO correction on derotator port 0, and the 16 pilot estimates on
    ``pilh_valid``, ``pilh_index`` and ``pilh_data[a]``.
 

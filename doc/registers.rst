@@ -102,6 +102,12 @@ Map
      - ``SMOOTH``
      - RW
      - Staged. Bit 0 ``SMOOTH_EN``. Reset 1.
+   * - 0x03C
+     - ``SMOOTH_THR``
+     - RW
+     - Staged. Bits 15:0 ``SMOOTH_THR1`` (reset 65208), bits 31:16
+       ``SMOOTH_THR2`` (reset 65077), the coherence thresholds of the
+       smoothing set choice.
    * - 0x0C0
      - ``DET0``
      - RW
@@ -146,6 +152,11 @@ Map
      - RO
      - Bits 2:0 the reason code of the last decision, as the fine timing
        section of the arithmetic specification lists them.
+   * - 0x120
+     - ``RES_SMOOTH``
+     - RO
+     - Bits 1:0 the smoothing set of the last completed channel estimate,
+       updated with ``chest_done``. Reset 0.
    * - 0x13C
      - ``CNT_CLEAR``
      - WO
@@ -157,14 +168,9 @@ Map
    * - 0x180 + 0x40 h + 4 j
      - ``SMOOTH_TAP``
      - RW
-     - Staged. Bits 11:0 tap j (0 to h) of the smoothing window of
+     - Staged. Bits 11:0 tap j (0 to 8) of the set 0 smoothing window of
        half-width h (0 to 8), signed with 10 fraction bits. Reset: the
-       default windows.
-   * - 0x180 + 0x40 h + 4 j, h < j <= 8
-     - none
-     - RW
-     - Reserved. Reads zero and ignores writes, so software can write a
-       window set as a square of 9 by 9 words.
+       default windows of set 0.
    * - 0x400 to 0x41C
      - ``SHORT_COEF``
      - RWT
@@ -181,6 +187,12 @@ Map
      - ``PILOT``
      - RWT
      - Pilot n: bits 8:0 the bin (0 to 511), bits 17:16 its QPSK code.
+   * - 0x800 + 4 (81 (s - 1) + 9 h + j)
+     - ``SMOOTH_SET_TAP``
+     - RW
+     - Staged. Bits 11:0 tap j (0 to 8) of the window of half-width h (0
+       to 8) of smoothing set s (1 or 2), signed with 10 fraction bits.
+       Reset: the default windows of sets 1 and 2.
 
 The reset values are settings with which the reference model meets the
 timing target on both the two-cluster indoor profile and the dense 48-sample
@@ -191,10 +203,13 @@ noise where a channel's tail is weak, and its maximum then lies a few positions
 before the first ISI-free one. The detector's section on the short-sequence
 confirm explains the confirm threshold. The reset smoothing windows are the
 default windows that the channel estimator's smoothing section of the
-arithmetic specification lists. The sets start 0x40 bytes apart, so the
-address decode takes h and j from address bits 9:6 and 5:2 of the offset from
-0x180. Words 9 to 15 of each set, and any address from 0x3C0 up to the
-tables, are not mapped.
+arithmetic specification lists. The windows of set 0 start 0x40 bytes
+apart, so the address decode takes h and j from address bits 9:6 and 5:2 of
+the offset from 0x180. Words 9 to 15 of each window, and any address from
+0x3C0 up to the tables, are not mapped. Sets 1 and 2 follow each other
+without gaps from 0x800, 81 words a set and 9 words a window, so the word
+number of the offset from 0x800 indexes the taps directly, up to 0xA84.
+Addresses from 0xA88 to 0xBFC are not mapped.
 
 Status bits
 -----------

@@ -123,9 +123,12 @@ Smoothing
 ---------
 
 The final estimate is the average ``A`` smoothed across frequency by a real
-symmetric FIR of up to 17 taps. Its response is a low-pass window in the
-delay domain, so it passes a channel whose energy sits near delay zero and
-removes the noise at larger delays.
+FIR of up to 17 taps. Its response is a low-pass window in the delay domain,
+so it passes a channel whose energy sits near delay zero and removes the
+noise at larger delays. Because a long channel needs a wider passband than a
+short one, the estimator holds three window sets of increasing passband and
+chooses one per packet from the LS1 estimate (see Set selection).
+
 Because the channel's phase turns quickly across the band when its energy
 sits away from the window start, the measured slope ``alpha`` (the channel's
 centre) is removed before the FIR and restored after it. The rotation of bin
@@ -138,12 +141,14 @@ centre) is removed before the FIR and restored after it. The rotation of bin
 and ``cos psi`` and ``sin psi`` come from ``ck_sincos`` (16-bit signed, full
 scale 2^14), the same table the derotator uses. The estimator steps the phase
 by ``-alpha`` from bin to bin, starting at ``psi[-200] = 200 alpha mod 2^16``.
-Per antenna and used bin:
+Per antenna and used bin, with the taps ``c(h, j)`` of the chosen set:
 
 .. code-block:: text
 
    X[k] = rnd(A[k] (cos psi[k] + j sin psi[k]), 14)          (17 bits)
-   F[k] = c(h,0) X[k] + sum over j = 1..h of c(h,j) (X[k-j] + X[k+j])
+   F[k] = c(h,0) X[k]
+          + sum over j = 1..h     of c(h,j) (X[k-j] + X[k+j])
+          + sum over j = h+1..8   of c(h,j) X[k + d j]
    S[k] = sat(rnd(F[k], 10), 17)
    H[k] = sat(rnd(S[k] (cos psi[k] - j sin psi[k]), 14), 16)
 
@@ -155,30 +160,109 @@ below 2^31. The rounding of ``S`` and ``H`` is round half up, as everywhere
 in this section, and neither the products of the rotations nor ``F`` ever
 wrap.
 
-The half-width ``h`` of bin ``k`` is the largest that keeps the window inside
-its own half band, ``h = min(8, k + 200, -1 - k)`` for negative ``k`` and
-``h = min(8, k - 1, 200 - k)`` for positive ``k``. The window never crosses
-DC. Bins -1, +1, -200 and +200 get ``h = 0``. The taps ``c(h, j)`` are those
-of the set for half-width ``h``, so software supplies one window per
-half-width, shortened near DC and the band edges.
+Window shape at the edges
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window never crosses DC or a band edge. The half-width ``h`` of bin
+``k`` is the largest symmetric half-width that stays inside its own half
+band, ``h = min(8, k + 200, -1 - k)`` for negative ``k`` and
+``h = min(8, k - 1, 200 - k)`` for positive ``k``. For ``h = 8`` the window
+is symmetric and the last sum of ``F`` is empty.
+
+A bin with ``h < 8`` sits within 8 bins of DC or of a band edge. Its window
+is symmetric out to ``h`` and continues on the open side alone out to 8, so
+every such bin still averages 9 + ``h`` bins. The direction ``d`` of that
+one-sided part points away from the nearer cut:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Bins
+     - ``d``
+     - Nearer cut
+   * - -200 to -193, +1 to +8
+     - +1
+     - Lower band edge, DC
+   * - -8 to -1, +193 to +200
+     - -1
+     - DC, upper band edge
+
+Bins -200 and +1 (``h = 0``), for example, use their own bin and the eight
+above it. The tap ``c(h, j)`` thus weighs both bins ``k - j`` and ``k + j``
+when ``j <= h`` and bin ``k + d j`` alone when ``j > h``. A window set
+therefore holds 9 times 9 taps, and every tap is in use.
+
+Set selection
+~~~~~~~~~~~~~
+
+The LS1 pass measures how far the channel spreads in delay with the
+correlation of the raw estimate at a distance of two bins. Over every pair
+of used bins ``k`` and ``k+2`` of one half band (``k`` = -200 to -3 and +1 to
++198, 198 pairs per half band) and every antenna:
+
+.. code-block:: text
+
+   C = sum rnd(R[k+2] conj(R[k]), 12)
+   P = sum over used k of w[k] rnd(|R[k]|^2, 13)
+   w[k] = 1 for k = -200, -199, -2, -1, +1, +2, +199, +200, else 2
+
+``w[k]`` counts the pairs that contain bin ``k``, so ``P`` is the power
+that matches ``C``, and the coherence ``rho = |C| / P`` is 1 for a channel
+of one path without noise and falls as the channel spreads. Each product is
+exact (33 bits for ``C``, 32 bits for ``|R|^2``). Each rounded term of ``C``
+lies within plus or minus 2^19 and ``C`` (at most 1,584 terms) is held in 32
+bits. Each weighted term of ``P`` is at most 2^19 and ``P`` (at most 1,600
+terms) is held in 32 bits. ``P`` is never negative. An antenna that the mask
+removes carries zero bins and adds nothing.
+
+Once ``C`` and ``P`` are complete, the estimator compares ``rho`` with two
+thresholds ``t1`` and ``t2`` (16-bit fractions of 2^16) by multiplications
+alone:
+
+.. code-block:: text
+
+   s    = largest of 0..31 with P * 2^s < 2^31      (31 when P = 0)
+   Pn   = (P * 2^s) >> 15                           (16 bits, unsigned)
+   Cre  = sat((C_re * 2^s) >>> 15, 18)
+   Cim  = sat((C_im * 2^s) >>> 15, 18)
+   M    = Cre^2 + Cim^2                             (36 bits, unsigned)
+   Qi   = (ti * Pn) >> 16                           (16 bits, i = 1, 2)
+   set  = [M < Q1^2] + [M < Q2^2]
+
+The shifts are exact on integers of sufficient width (``C * 2^s`` needs 63
+bits), ``>>`` and ``>>>`` truncate toward minus infinity, and ``[x]`` is 1
+when ``x`` holds, else 0. A coherence equal to a threshold (``M = Qi^2``)
+does not count, so a tie keeps the narrower set. With ``Pn`` at least 2^15
+for any nonzero ``P``, ``Qi`` resolves the coherence to 2^-15. The set is
+the number of thresholds that the coherence falls below. You normally
+program ``t1 >= t2``, so that set 1 starts below ``t1`` and set 2 below
+``t2``. Both thresholds at zero keep set 0 for every packet.
+
+The choice is made at the end of the LS1 pass, from the thresholds of the
+LS1 symbol's packet context, and the LS2 pass of the same packet smooths
+with that set's taps from the same context. A packet whose LS1 pass is
+abandoned makes no choice. The chosen set is reported with ``chest_done``
+and in the ``RES_SMOOTH`` register, also when smoothing is disabled.
 
 ``H`` is written over the raw estimate of the same pair 22 cycles after that
 pair was read, so a word is always read before it is rewritten. With
 smoothing disabled (``smooth_en`` clear) the final estimate is ``A`` itself.
 The estimator then uses ``alpha = 0`` (phase 0 gives exactly 2^14 and 0) and
-the single tap ``c(h,0) = 1024``, which reproduce ``A`` bit for bit. The slope
-is measured in either case.
+the single tap ``c(h,0) = 1024`` with all other taps zero, which reproduce
+``A`` bit for bit. The slope and the set are measured in either case.
 
 Default windows
 ~~~~~~~~~~~~~~~
 
-The reset value of every set is a least-squares low-pass design of its
-length, which weighs the noise gain (the sum of the squared taps) against
-the gain error over delays up to 10 samples either side of the centre. Sets
-5 to 8 keep the gain error below -43 dB up to 8 samples, the widest at
--52.6 dB, where a 9-tap boxcar loses 3% (-30 dB). The shorter sets beside
-DC and the band edges give up some flatness, down to -38 dB at 8 samples,
-for less noise. Taps are in units of 1/1024.
+The reset value of every window is a least-squares low-pass design of its
+shape, which weighs the noise gain (the sum of the squared taps, counting a
+folded tap twice) against the gain error over a range of delays about the
+centre: plus or minus 8 samples for set 0, 16 for set 1 and 32 for set 2.
+The tap of the centre takes the rounding remainder, so every window sums to
+exactly 1024, with a folded tap counted twice. Taps are in units of 1/1024.
+
+Set 0 suits a flat or short channel:
 
 .. list-table::
    :header-rows: 1
@@ -186,34 +270,113 @@ for less noise. Taps are in units of 1/1024.
 
    * - ``h``
      - Noise gain
-     - ``c(h,0)`` to ``c(h,h)``
+     - ``c(h,0)`` to ``c(h,8)``
    * - 0
-     - 1.000
-     - 1024
+     - 0.650
+     - 680, 385, 159, 2, -91, -122, -94, -13, 118
    * - 1
-     - 0.333
-     - 344, 340
+     - 0.302
+     - 309, 319, 109, 39, -9, -35, -38, -17, 28
    * - 2
-     - 0.202
-     - 232, 218, 178
+     - 0.185
+     - 204, 198, 177, 88, 45, 8, -19, -30, -22
    * - 3
-     - 0.169
-     - 218, 201, 146, 56
+     - 0.165
+     - 201, 186, 137, 55, 108, 54, 4, -37, -62
    * - 4
-     - 0.178
-     - 214, 200, 154, 78, -27
+     - 0.188
+     - 212, 198, 151, 73, -35, 93, 35, -21, -69
    * - 5
-     - 0.177
-     - 194, 186, 155, 103, 31, -60
+     - 0.191
+     - 200, 190, 157, 102, 26, -70, 62, 5, -53
    * - 6
-     - 0.163
-     - 174, 167, 146, 112, 64, 4, -68
+     - 0.174
+     - 181, 171, 149, 113, 63, 0, -76, 31, -28
    * - 7
-     - 0.148
-     - 156, 149, 135, 112, 79, 38, -11, -68
+     - 0.153
+     - 158, 152, 137, 113, 79, 37, -14, -71, 0
    * - 8
-     - 0.132
-     - 136, 134, 124, 107, 85, 56, 21, -19, -64
+     - 0.135
+     - 140, 136, 126, 108, 84, 54, 19, -21, -64
+
+Set 1 suits a channel of moderate spread:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - ``h``
+     - Noise gain
+     - ``c(h,0)`` to ``c(h,8)``
+   * - 0
+     - 0.801
+     - 848, 304, 6, -105, -91, -16, 56, 65, -43
+   * - 1
+     - 0.308
+     - 324, 306, 139, 49, -19, -55, -54, -18, 46
+   * - 2
+     - 0.314
+     - 348, 270, 32, 178, 40, -65, -107, -60, 86
+   * - 3
+     - 0.311
+     - 324, 278, 143, -80, 80, -7, -55, -43, 43
+   * - 4
+     - 0.256
+     - 266, 241, 169, 56, -89, 33, -19, -30, 20
+   * - 5
+     - 0.215
+     - 235, 216, 162, 85, 0, -69, 12, -22, 11
+   * - 6
+     - 0.201
+     - 231, 211, 158, 83, 8, -39, -24, -5, 4
+   * - 7
+     - 0.208
+     - 230, 210, 160, 88, 13, -43, -51, 20, 0
+   * - 8
+     - 0.202
+     - 214, 199, 159, 100, 34, -25, -57, -43, 38
+
+Set 2 suits the longest channels, up to the 48-sample spread of the timing
+target:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - ``h``
+     - Noise gain
+     - ``c(h,0)`` to ``c(h,8)``
+   * - 0
+     - 0.785
+     - 840, 302, 2, -104, -83, -6, 58, 56, -41
+   * - 1
+     - 0.317
+     - 350, 301, 142, 28, -43, -60, -32, 11, 26
+   * - 2
+     - 0.332
+     - 386, 290, 9, 135, 4, -68, -68, -14, 51
+   * - 3
+     - 0.321
+     - 336, 285, 139, -85, 62, -15, -46, -26, 35
+   * - 4
+     - 0.270
+     - 284, 251, 163, 40, -86, 40, -30, -39, 33
+   * - 5
+     - 0.244
+     - 274, 243, 157, 49, -34, -41, 19, -42, 25
+   * - 6
+     - 0.250
+     - 274, 243, 161, 54, -36, -63, 16, -8, 8
+   * - 7
+     - 0.245
+     - 258, 231, 165, 75, -12, -65, -54, 43, 0
+   * - 8
+     - 0.224
+     - 234, 214, 163, 92, 17, -41, -63, -35, 48
+
+The reset thresholds are ``t1`` = 65208 (coherence 0.9950) and ``t2`` =
+65077 (0.9930). At 30 dB SNR a flat channel measures a coherence near
+0.9992 and the dense 48-sample profile 0.95 to 0.97.
 
 Settings
 --------
@@ -231,15 +394,17 @@ The estimator reads ``ctx_slots[tag.pkt].chest`` (``ck_chest_par_t``) and
    * - ``smooth_en``
      - 1
      - Smooth the estimate. When clear the final estimate is ``A``.
-   * - ``smooth_taps[h][j]``
-     - 9 x 9 x 12
-     - Tap ``j`` (0 is the centre) of the window for half-width ``h``,
-       signed with 10 fraction bits (1024 is 1.0). Taps with ``j > h`` are
-       not used and stay zero.
+   * - ``smooth_taps[s][h][j]``
+     - 3 x 9 x 9 x 12
+     - Tap ``j`` (0 is the centre) of the window for half-width ``h`` of
+       set ``s``, signed with 10 fraction bits (1024 is 1.0).
+   * - ``smooth_thr[i]``
+     - 2 x 16
+     - Coherence thresholds ``t1`` and ``t2``, unsigned fractions of 2^16.
 
-The taps of each half-width should satisfy
-``c(h,0) + 2 (c(h,1) + ... + c(h,h)) = 1024``, so that a flat channel passes
-unchanged. The estimator does not check this. ``c(0,0)`` is normally 1024.
+The taps of each window should satisfy
+``c(h,0) + 2 (c(h,1) + ... + c(h,h)) + c(h,h+1) + ... + c(h,8) = 1024``, so
+that a flat channel passes unchanged. The estimator does not check this.
 
 Pilot estimates
 ---------------
@@ -287,6 +452,8 @@ the estimator's input.
      - 1 to 201
    * - LS1: last raw word written
      - 205
+   * - LS1: smoothing set chosen
+     - 214
    * - LS1: ``alpha`` ready
      - 235
    * - LS2: last final word written
@@ -349,10 +516,10 @@ Ports
      - out
      - logic, ``ck_nco_corr_t``
      - Residual frequency correction to derotator port 0
-   * - ``chest_done``, ``chest_pkt``
+   * - ``chest_done``, ``chest_pkt``, ``chest_set``
      - out
-     - logic, 1 bit
-     - The final estimate of that packet is written
+     - logic, 1 bit, ``SMOOTH_SET_W`` bits
+     - The final estimate of that packet is written, smoothed with that set
    * - ``pilh_valid``, ``pilh_index``, ``pilh_data[a]``
      - out
      - logic, ``PILOT_IDX_W`` bits, ``ck_chan_t``
