@@ -453,7 +453,7 @@ the estimator's input.
    * - LS1: last raw word written
      - 205
    * - LS1: smoothing set chosen
-     - 214
+     - 224
    * - LS1: ``alpha`` ready
      - 235
    * - LS2: last final word written
