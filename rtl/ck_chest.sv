@@ -26,6 +26,7 @@ module ck_chest
     output corr_t                             corr,
     output logic                              chest_done,
     output logic                              chest_pkt,
+    output logic            [SMOOTH_SET_W-1:0] chest_set,
     output logic                              pilh_valid,
     output logic            [PILOT_IDX_W-1:0] pilh_index,
     output chan_t                             pilh_data  [CFG.num_ant],
@@ -64,6 +65,7 @@ module ck_chest
   localparam int unsigned ANT_SUM_W = LANE_SUM_W + 2;
   localparam int unsigned ACC_W = 32;
   localparam int unsigned HALF_ACC_W = ACC_W / 2;
+  localparam int unsigned SPREAD_W = 21;
 
   // Frequency correction
   localparam int unsigned FREQ_SCALE_W = 16;
@@ -90,6 +92,9 @@ module ck_chest
     logic [1:0]                  used;
     logic [1:0]                  adjacent;
     logic [1:0][HALF_W-1:0]      half;
+    logic [1:0]                  tail_down;
+    logic [1:0]                  lag;
+    logic [1:0][1:0]             weight;
     logic [1:0][1:0]             flip;
     logic [1:0]                  pilot;
     logic [1:0][PILOT_IDX_W-1:0] pilot_index;
@@ -132,6 +137,20 @@ module ck_chest
   cos_pair_t back_sin_q[BACK_DELAY];
   logic signed [SMOOTH_TAP_W-1:0] coef_next[2][SMOOTH_HALF+1];
   logic signed [SMOOTH_TAP_W-1:0] coef_q[2][SMOOTH_HALF+1];
+  logic [SMOOTH_HALF-1:0] keep_low_q[2];
+  logic [SMOOTH_HALF-1:0] keep_high_q[2];
+
+  // Smoothing set choice
+  logic [1:0] lag_valid;
+  logic [1:0][1:0] power_weight;
+  logic signed [SPREAD_W-1:0] lag_re[NUM_ANT][2];
+  logic signed [SPREAD_W-1:0] lag_im[NUM_ANT][2];
+  logic signed [SPREAD_W-1:0] power[NUM_ANT][2];
+  logic choose;
+  logic set_valid;
+  logic [SMOOTH_SET_W-1:0] set_next;
+  logic [SMOOTH_SET_W-1:0] smooth_set;
+  logic set_known;
 
   // Phase sums and angles
   logic [1:0] term_valid;
@@ -262,6 +281,10 @@ module ck_chest
       index = {req_pair, e[0]};
       req_info.used[e] = is_used(bin);
       req_info.half[e] = half_width(bin);
+      req_info.tail_down[e] = tail_down(bin);
+      req_info.lag[e] = is_used(bin) && is_used(bin - (ONE_BIN <<< 1))
+          && (bin < 0) == (bin - (ONE_BIN <<< 1) < 0);
+      req_info.weight[e] = power_weight_of(bin);
       req_info.flip[e] = long_qpsk[index] ^ {2{pass_ls2}};
       req_info.pilot[e] = pilot_mask[index];
       req_info.pilot_index[e] = '0;
@@ -347,19 +370,22 @@ module ck_chest
     end
   end
 
-  // Pick the taps of each lane's half-width
+  // Pick the taps of each lane's half-width from the chosen set
+  // An unused bin gets no taps, so its word is written as zero.
   always_comb begin
     for (int unsigned e = 0; e < 2; e++) begin
       for (int unsigned j = 0; j <= SMOOTH_HALF; j++) begin
         coef_next[e][j] = '0;
-        if (!ctx.chest.smooth_en) begin
+        if (!info_q[STAGE_COEF-1].used[e]) begin
+          coef_next[e][j] = '0;
+        end else if (!ctx.chest.smooth_en) begin
           if (j == 0) begin
             coef_next[e][j] = TAP_ONE;
           end
         end else begin
-          for (int unsigned h = j; h <= SMOOTH_HALF; h++) begin
+          for (int unsigned h = 0; h <= SMOOTH_HALF; h++) begin
             if (32'(info_q[STAGE_COEF-1].half[e]) == h) begin
-              coef_next[e][j] = $signed(ctx.chest.smooth_taps[h][j]);
+              coef_next[e][j] = $signed(ctx.chest.smooth_taps[smooth_set][h][j]);
             end
           end
         end
@@ -369,6 +395,19 @@ module ck_chest
 
   always_ff @(posedge clk) begin
     coef_q <= coef_next;
+  end
+
+  // Keep both sides out to the half-width, then only the open side
+  // The window sees the fold one stage before the taps.
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < 2; e++) begin
+      for (int unsigned j = 1; j <= SMOOTH_HALF; j++) begin
+        keep_low_q[e][j-1] <= 32'(info_q[STAGE_COEF-2].half[e]) >= j
+            || info_q[STAGE_COEF-2].tail_down[e];
+        keep_high_q[e][j-1] <= 32'(info_q[STAGE_COEF-2].half[e]) >= j
+            || !info_q[STAGE_COEF-2].tail_down[e];
+      end
+    end
   end
 
   // Channel SRAM ports
@@ -384,11 +423,23 @@ module ck_chest
   assign term_valid = {2{stage_valid[STAGE_TERM_GATE]}}
       & (pass_ls2 ? info_q[STAGE_TERM_GATE].used : info_q[STAGE_TERM_GATE].adjacent);
 
+  // The spread terms come from the LS1 pass alone
+  assign lag_valid = {2{stage_valid[STAGE_TERM_GATE] && !pass_ls2}}
+      & info_q[STAGE_TERM_GATE].lag;
+
+  always_comb begin
+    for (int unsigned e = 0; e < 2; e++) begin
+      power_weight[e] = stage_valid[STAGE_TERM_GATE] && !pass_ls2
+          ? info_q[STAGE_TERM_GATE].weight[e] : 2'd0;
+    end
+  end
+
   for (genvar a = 0; a < NUM_ANT; a++) begin : g_ant
     ck_chest_antenna #(
-        .bin_t (bin_t),
-        .chan_t(chan_t),
-        .TERM_W(TERM_W)
+        .bin_t   (bin_t),
+        .chan_t  (chan_t),
+        .TERM_W  (TERM_W),
+        .SPREAD_W(SPREAD_W)
     ) u_antenna (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -403,8 +454,15 @@ module ck_chest
         .back_cos    (back_cos_q[BACK_DELAY-1]),
         .back_sin    (back_sin_q[BACK_DELAY-1]),
         .coef        (coef_q),
+        .keep_low    (keep_low_q),
+        .keep_high   (keep_high_q),
+        .lag_valid   (lag_valid),
+        .power_weight(power_weight),
         .term_re     (term_re[a]),
         .term_im     (term_im[a]),
+        .lag_re      (lag_re[a]),
+        .lag_im      (lag_im[a]),
+        .power       (power[a]),
         .final_pair  (final_pair[a]),
         .ram_wr_en   (ram_wr_en),
         .ram_wr_final(ram_wr_final),
@@ -474,6 +532,37 @@ module ck_chest
     );
   end
 
+  // Measure the spread over the LS1 pass and choose the window set
+  assign choose = angle_start && state == ST_LS1;
+
+  ck_chest_spread #(
+      .NUM_ANT (NUM_ANT),
+      .SPREAD_W(SPREAD_W)
+  ) u_spread (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (start_ls1),
+      .lag_re   (lag_re),
+      .lag_im   (lag_im),
+      .power    (power),
+      .choose   (choose),
+      .threshold(ctx.chest.smooth_thr),
+      .set_valid(set_valid),
+      .set      (set_next)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      smooth_set <= '0;
+      set_known  <= 1'b0;
+    end else if (start_ls1) begin
+      set_known <= 1'b0;
+    end else if (set_valid && !pass_ls2) begin
+      smooth_set <= set_next;
+      set_known  <= 1'b1;
+    end
+  end
+
   // Take the angle of the finished sum
   assign angle_start = stage_valid[STAGE_SUM_DONE] && stage_last[STAGE_SUM_DONE]
       && (state == ST_LS1 || state == ST_LS2);
@@ -539,6 +628,7 @@ module ck_chest
 
   always_ff @(posedge clk) begin
     chest_pkt <= pass_pkt;
+    chest_set <= smooth_set;
   end
 
   // Copy pilot estimates as they are written
@@ -608,6 +698,34 @@ module ck_chest
     return room > WIDEST_HALF ? HALF_W'(SMOOTH_HALF) : HALF_W'($unsigned(room));
   endfunction
 
+  // One-sided part of a cut window points down when the upper cut is nearer
+  function automatic logic tail_down(input logic signed [SIGNED_BIN_W-1:0] bin);
+    logic signed [SIGNED_BIN_W-1:0] below;
+    logic signed [SIGNED_BIN_W-1:0] above;
+    if (bin < 0) begin
+      below = bin + EDGE_BIN;
+      above = -ONE_BIN - bin;
+    end else begin
+      below = bin - ONE_BIN;
+      above = EDGE_BIN - bin;
+    end
+    return above < below;
+  endfunction
+
+  // Pairs two bins apart that hold a used bin, counted in the power sum
+  function automatic logic [1:0] power_weight_of(input logic signed [SIGNED_BIN_W-1:0] bin);
+    logic signed [SIGNED_BIN_W-1:0] room;
+    if (!is_used(bin)) begin
+      return 2'd0;
+    end
+    room = bin < 0 ? bin + EDGE_BIN : EDGE_BIN - bin;
+    if (room < (ONE_BIN <<< 1) || bin == -ONE_BIN || bin == -(ONE_BIN <<< 1)
+        || bin == ONE_BIN || bin == (ONE_BIN <<< 1)) begin
+      return 2'd1;
+    end
+    return 2'd2;
+  endfunction
+
   // Phase of the lowest used bin, 200 alpha, from shifts
   function automatic logic [ANGLE_W-1:0] times_edge(input logic [ANGLE_W-1:0] step);
     return (step << 7) + (step << 6) + (step << 3);
@@ -627,6 +745,10 @@ module ck_chest
   assert property (@(posedge clk) disable iff (!rst_n)
       ram_rd_en && ram_wr_en |-> ram_rd_addr != ram_wr_addr)
   else $error("ck_chest: channel word read while it is written");
+
+  // The set is chosen before the LS2 pass smooths
+  assert property (@(posedge clk) disable iff (!rst_n) start_ls2 |-> set_known)
+  else $error("ck_chest: LS2 before the smoothing set is chosen");
 
   // The slope is ready before LS2 arrives, which the FFT's 256-cycle symbols guarantee
   assert property (@(posedge clk) disable iff (!rst_n)

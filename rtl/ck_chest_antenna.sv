@@ -5,7 +5,8 @@ module ck_chest_antenna
 #(
     parameter type bin_t = ck_bin_t,
     parameter type chan_t = ck_chan_t,
-    parameter int unsigned TERM_W = 22
+    parameter int unsigned TERM_W = 22,
+    parameter int unsigned SPREAD_W = 21
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -20,8 +21,15 @@ module ck_chest_antenna
     input  logic signed [     ANGLE_W-1:0]      back_cos    [2],
     input  logic signed [     ANGLE_W-1:0]      back_sin    [2],
     input  logic signed [SMOOTH_TAP_W-1:0]      coef        [2][SMOOTH_HALF+1],
+    input  logic        [ SMOOTH_HALF-1:0]      keep_low    [2],
+    input  logic        [ SMOOTH_HALF-1:0]      keep_high   [2],
+    input  logic        [             1:0]      lag_valid,
+    input  logic        [             1:0][1:0] power_weight,
     output logic signed [      TERM_W-1:0]      term_re     [2],
     output logic signed [      TERM_W-1:0]      term_im     [2],
+    output logic signed [    SPREAD_W-1:0]      lag_re      [2],
+    output logic signed [    SPREAD_W-1:0]      lag_im      [2],
+    output logic signed [    SPREAD_W-1:0]      power       [2],
     output chan_t       [             1:0]      final_pair,
     input  logic                                ram_wr_en,
     input  logic                                ram_wr_final,
@@ -41,12 +49,17 @@ module ck_chest_antenna
   localparam int unsigned BACK_PROD_W = FLAT_W + COS_W + 1;
   localparam int unsigned ROT_SHIFT = COS_W - 2;
   localparam int unsigned TERM_SHIFT = 12;
+  localparam int unsigned LAG_SHIFT = 12;
+  localparam int unsigned POWER_SHIFT = 13;
+  localparam int unsigned SQUARE_W = 2 * EST_W + 1;
   localparam int unsigned WINDOW_PAIRS = SMOOTH_HALF + 1;
   localparam int unsigned WINDOW_BINS = 2 * SMOOTH_HALF + 1;
   localparam int unsigned WORD_W = $bits(chan_t) * 2;
   localparam logic [SUM_TERM_W-1:0] TERM_ROUND = SUM_TERM_W'(1) << (TERM_SHIFT - 1);
   localparam logic [ROT_PROD_W-1:0] ROT_ROUND = ROT_PROD_W'(1) << (ROT_SHIFT - 1);
   localparam logic [BACK_PROD_W-1:0] BACK_ROUND = BACK_PROD_W'(1) << (ROT_SHIFT - 1);
+  localparam logic [SQUARE_W-1:0] LAG_ROUND = SQUARE_W'(1) << (LAG_SHIFT - 1);
+  localparam logic [SQUARE_W-1:0] POWER_ROUND = SQUARE_W'(1) << (POWER_SHIFT - 1);
 
   // Complex values of this datapath
   typedef struct packed {
@@ -75,6 +88,11 @@ module ck_chest_antenna
   est_t est_prev_q;
   prod_t [1:0] oper_a_q;
   est_t [1:0] oper_b_q;
+  est_t [1:0] lag_now_q;
+  est_t [1:0] lag_before_q;
+  logic signed [SQUARE_W-1:0] lag_sum_re[2];
+  logic signed [SQUARE_W-1:0] lag_sum_im[2];
+  logic signed [SQUARE_W-1:0] power_sum[2];
   logic signed [SUM_TERM_W-1:0] sum_re[2];
   logic signed [SUM_TERM_W-1:0] sum_im[2];
   logic signed [ROT_PROD_W-1:0] rot_re[2];
@@ -137,6 +155,12 @@ module ck_chest_antenna
     end
   end
 
+  // Pair each raw estimate with the one two bins below, in the same lane
+  always_ff @(posedge clk) begin
+    lag_now_q <= est_q;
+    lag_before_q <= lag_now_q;
+  end
+
   for (genvar e = 0; e < 2; e++) begin : g_lane
     // Multiply by the conjugate of the earlier estimate
     // The term's rounding constant rides in the sum.
@@ -175,6 +199,58 @@ module ck_chest_antenna
         term_re[e] <= '0;
         term_im[e] <= '0;
       end
+    end
+
+    // Correlate at a distance of two bins and take the power
+    ck_chest_dot #(
+        .NUM_TERMS(2),
+        .A_W      (EST_W),
+        .B_W      (EST_W),
+        .SUM_W    (SQUARE_W),
+        .ADDEND   (LAG_ROUND)
+    ) u_lag_re (
+        .clk(clk),
+        .a  ('{lag_now_q[e].re, lag_now_q[e].im}),
+        .b  ('{lag_before_q[e].re, lag_before_q[e].im}),
+        .sum(lag_sum_re[e])
+    );
+
+    ck_chest_dot #(
+        .NUM_TERMS(2),
+        .A_W      (EST_W),
+        .B_W      (EST_W),
+        .SUM_W    (SQUARE_W),
+        .NEGATE   (2'b10),
+        .ADDEND   (LAG_ROUND)
+    ) u_lag_im (
+        .clk(clk),
+        .a  ('{lag_now_q[e].im, lag_now_q[e].re}),
+        .b  ('{lag_before_q[e].re, lag_before_q[e].im}),
+        .sum(lag_sum_im[e])
+    );
+
+    ck_chest_dot #(
+        .NUM_TERMS(2),
+        .A_W      (EST_W),
+        .B_W      (EST_W),
+        .SUM_W    (SQUARE_W),
+        .ADDEND   (POWER_ROUND)
+    ) u_power (
+        .clk(clk),
+        .a  ('{lag_now_q[e].re, lag_now_q[e].im}),
+        .b  ('{lag_now_q[e].re, lag_now_q[e].im}),
+        .sum(power_sum[e])
+    );
+
+    // Count a bin's power once per pair that holds it
+    always_ff @(posedge clk) begin
+      lag_re[e] <= lag_valid[e] ? SPREAD_W'(lag_sum_re[e] >>> LAG_SHIFT) : '0;
+      lag_im[e] <= lag_valid[e] ? SPREAD_W'(lag_sum_im[e] >>> LAG_SHIFT) : '0;
+      case (power_weight[e])
+        2'd1: power[e] <= SPREAD_W'(power_sum[e] >>> POWER_SHIFT);
+        2'd2: power[e] <= SPREAD_W'(power_sum[e] >>> POWER_SHIFT) <<< 1;
+        default: power[e] <= '0;
+      endcase
     end
 
     // Remove the phase slope
@@ -251,6 +327,8 @@ module ck_chest_antenna
         .in_re (lane_re),
         .in_im (lane_im),
         .coef  (coef[e]),
+        .keep_low (keep_low[e]),
+        .keep_high(keep_high[e]),
         .out_re(smooth_re[e]),
         .out_im(smooth_im[e])
     );

@@ -1,4 +1,4 @@
-// Symmetric smoothing filter, one bin lane
+// Smoothing filter, one bin lane
 
 module ck_chest_fir
   import ck_pkg::*;
@@ -10,6 +10,8 @@ module ck_chest_fir
     input  logic signed [        IN_W-1:0] in_re [2*SMOOTH_HALF+1],
     input  logic signed [        IN_W-1:0] in_im [2*SMOOTH_HALF+1],
     input  logic signed [SMOOTH_TAP_W-1:0] coef  [  SMOOTH_HALF+1],
+    input  logic        [ SMOOTH_HALF-1:0] keep_low,
+    input  logic        [ SMOOTH_HALF-1:0] keep_high,
     output logic signed [    RESULT_W-1:0] out_re,
     output logic signed [    RESULT_W-1:0] out_im
 );
@@ -27,12 +29,16 @@ module ck_chest_fir
   logic signed [SUM_W-1:0] sum_im;
 
   // Fold the window around its centre
+  // Past the symmetric half-width only the open side stays, so the same
+  // tap then weighs a single bin.
   always_ff @(posedge clk) begin
     pair_re_q[0] <= PAIR_W'(in_re[CENTER]);
     pair_im_q[0] <= PAIR_W'(in_im[CENTER]);
     for (int unsigned j = 1; j < NUM_TAPS; j++) begin
-      pair_re_q[j] <= PAIR_W'(in_re[CENTER-j]) + PAIR_W'(in_re[CENTER+j]);
-      pair_im_q[j] <= PAIR_W'(in_im[CENTER-j]) + PAIR_W'(in_im[CENTER+j]);
+      pair_re_q[j] <= (keep_low[j-1] ? PAIR_W'(in_re[CENTER-j]) : '0)
+          + (keep_high[j-1] ? PAIR_W'(in_re[CENTER+j]) : '0);
+      pair_im_q[j] <= (keep_low[j-1] ? PAIR_W'(in_im[CENTER-j]) : '0)
+          + (keep_high[j-1] ? PAIR_W'(in_im[CENTER+j]) : '0);
     end
   end
 

@@ -156,6 +156,7 @@ module ck_ofdm_rx
   // Channel estimator
   logic chest_done;
   logic chest_pkt;
+  logic [SMOOTH_SET_W-1:0] chest_set;
   logic pilh_valid;
   logic [PILOT_IDX_W-1:0] pilh_index;
   ck_chan_t pilh_data[NUM_ANT];
@@ -494,6 +495,7 @@ module ck_ofdm_rx
     .corr       (corr[0]),
     .chest_done (chest_done),
     .chest_pkt  (chest_pkt),
+    .chest_set  (chest_set),
     .pilh_valid (pilh_valid),
     .pilh_index (pilh_index),
     .pilh_data  (pilh_data),

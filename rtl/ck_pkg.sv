@@ -124,12 +124,18 @@ package ck_pkg;
   localparam int unsigned SMOOTH_HALF = 8;
   localparam int unsigned SMOOTH_TAP_W = 12;
   localparam int unsigned SMOOTH_TAP_FRAC = 10;
+  localparam int unsigned SMOOTH_SETS = 3;
+  localparam int unsigned SMOOTH_SET_W = $clog2(SMOOTH_SETS);
+  localparam int unsigned SMOOTH_THR_W = 16;
+  localparam int unsigned SMOOTH_NUM_THR = SMOOTH_SETS - 1;
 
-  typedef logic [SMOOTH_HALF:0][SMOOTH_TAP_W-1:0] ck_smooth_set_t;
+  typedef logic [SMOOTH_HALF:0][SMOOTH_TAP_W-1:0] ck_smooth_window_t;
+  typedef ck_smooth_window_t [SMOOTH_HALF:0] ck_smooth_set_t;
 
   typedef struct packed {
-    logic                          smooth_en;
-    ck_smooth_set_t [SMOOTH_HALF:0] smooth_taps;
+    logic                                          smooth_en;
+    logic [SMOOTH_NUM_THR-1:0][SMOOTH_THR_W-1:0]   smooth_thr;
+    ck_smooth_set_t [SMOOTH_SETS-1:0]              smooth_taps;
   } ck_chest_par_t;
 
   // Pilot tracker settings

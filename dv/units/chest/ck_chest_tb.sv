@@ -57,6 +57,7 @@ module ck_chest_tb;
   ck_nco_corr_t corr;
   logic chest_done;
   logic chest_pkt;
+  logic [SMOOTH_SET_W-1:0] chest_set;
   logic pilh_valid;
   logic [PILOT_IDX_W-1:0] pilh_index;
   ck_chan_t pilh_data[NUM_ANT];
@@ -150,6 +151,7 @@ module ck_chest_tb;
       .corr       (corr),
       .chest_done (chest_done),
       .chest_pkt  (chest_pkt),
+      .chest_set  (chest_set),
       .pilh_valid (pilh_valid),
       .pilh_index (pilh_index),
       .pilh_data  (pilh_data),
@@ -173,7 +175,7 @@ module ck_chest_tb;
   task automatic load_tables();
     int file;
     int value;
-    int taps  [SMOOTH_HALF+1][SMOOTH_HALF+1];
+    int tap;
     file = $fopen({directory, "/tables.txt"}, "r");
     if (file == 0) begin
       $fatal(1, "chest_tb: cannot open tables.txt");
@@ -184,10 +186,16 @@ module ck_chest_tb;
       ctx_slots[s].cp_long = value[0];
       void'($fscanf(file, "%d", value));
       ctx_slots[s].chest.smooth_en = value[0];
-      for (int h = 0; h <= SMOOTH_HALF; h++) begin
-        for (int j = 0; j <= SMOOTH_HALF; j++) begin
-          void'($fscanf(file, "%d", taps[h][j]));
-          ctx_slots[s].chest.smooth_taps[h][j] = SMOOTH_TAP_W'(taps[h][j]);
+      for (int i = 0; i < SMOOTH_NUM_THR; i++) begin
+        void'($fscanf(file, "%d", value));
+        ctx_slots[s].chest.smooth_thr[i] = SMOOTH_THR_W'(value);
+      end
+      for (int w = 0; w < SMOOTH_SETS; w++) begin
+        for (int h = 0; h <= SMOOTH_HALF; h++) begin
+          for (int j = 0; j <= SMOOTH_HALF; j++) begin
+            void'($fscanf(file, "%d", tap));
+            ctx_slots[s].chest.smooth_taps[w][h][j] = SMOOTH_TAP_W'(tap);
+          end
         end
       end
     end
@@ -303,7 +311,7 @@ module ck_chest_tb;
       $fwrite(corr_file, "%0d %0d %0d\n", cycle, corr.pkt, int'(corr.delta));
     end
     if (chest_done) begin
-      $fwrite(done_file, "%0d %0d\n", cycle, chest_pkt);
+      $fwrite(done_file, "%0d %0d %0d\n", cycle, chest_pkt, chest_set);
     end
     if (eq_pending[READ_LATENCY]) begin
       $fwrite(eq_file, "%0d %0d", eq_pending_symbol[READ_LATENCY], eq_pending_pair[READ_LATENCY]);

@@ -11,6 +11,8 @@ from cocotb.triggers import RisingEdge, Timer
 from ck_model import bin_store, chest, fft
 from ck_model.chest import ChestSettings
 
+SMOOTH_SETS = chest.reset_taps().shape[0]
+
 KIND_LS1, KIND_LS2, KIND_DATA = 0, 1, 2
 SYMBOL_CYCLES = {0: 288, 1: 320}
 FFT_N = 512
@@ -95,13 +97,14 @@ class Estimate:
 
     def __init__(self, scenario, setting, ls1, ls2):
         settings = ChestSettings(smooth_en=setting["smooth_en"], smooth_taps=np.asarray(setting["taps"]),
-                                 cp_long=setting["cp_long"])
+                                 cp_long=setting["cp_long"], smooth_thr=tuple(setting["thr"]))
         mask = (1 << scenario.num_ant) - 1
         result = chest.estimate(ls1.y_re, ls1.y_im, ls2.y_re, ls2.y_im, scenario.long_qpsk, settings, mask)
         self.result = result
         self.alpha = int(result.alpha)
         self.theta = int(result.theta)
         self.delta = int(result.delta)
+        self.smooth_set = int(result.smooth_set)
         bins = pass_bins()
         self.raw = [{k: (int(result.raw_re[a, k % FFT_N]), int(result.raw_im[a, k % FFT_N])) for k in bins}
                     for a in range(scenario.num_ant)]
@@ -123,7 +126,11 @@ class Estimate:
 
 
 def float_estimate(long_qpsk, ls1, ls2, taps, remove_slope=True):
-    """Floating-point least squares, average and smoothing between slope removal and restore."""
+    """Floating-point least squares, average and smoothing between slope removal and restore.
+
+    taps is one window set, one row per half-width. Past the half-width a
+    window continues on the side away from the nearer cut alone.
+    """
     codes = np.asarray(long_qpsk)
     conj_sign = (1 - 2 * (codes & 1)) - 1j * (1 - 2 * ((codes >> 1) & 1))
     raw = (ls1.y_re + 1j * ls1.y_im) * conj_sign / 2
@@ -141,18 +148,30 @@ def float_estimate(long_qpsk, ls1, ls2, taps, remove_slope=True):
         total = weights[h, 0] * flat[:, index]
         for j in range(1, h + 1):
             total = total + weights[h, j] * (flat[:, index - j] + flat[:, index + j])
+        step = -1 if tail_down(k) else 1
+        for j in range(h + 1, chest.SMOOTH_HALF + 1):
+            total = total + weights[h, j] * flat[:, index + step * j]
         out[:, k % FFT_N] = total / rotation[index]
     return out
 
 
+def tail_down(k):
+    """A cut window continues downward when the upper cut is nearer."""
+    below, above = (k + USED_HALF, -1 - k) if k < 0 else (k - 1, USED_HALF - k)
+    return above < below
+
+
 def default_taps():
-    """Raised-cosine windows shortened per half-width, normalized to 1.0."""
-    taps = np.zeros((chest.SMOOTH_HALF + 1, chest.SMOOTH_HALF + 1), np.int64)
-    for h in range(chest.SMOOTH_HALF + 1):
-        weights = np.array([np.cos(np.pi * j / (2 * (h + 1))) ** 2 for j in range(h + 1)])
-        scale = chest.TAP_ONE / (weights[0] + 2 * weights[1:].sum())
-        taps[h, :h + 1] = np.round(weights * scale)
-        taps[h, 0] = chest.TAP_ONE - 2 * taps[h, 1:h + 1].sum()
+    """Raised-cosine windows, narrower in each later set, one-sided past the half-width."""
+    taps = np.zeros((SMOOTH_SETS, chest.SMOOTH_HALF + 1, chest.SMOOTH_HALF + 1), np.int64)
+    for s in range(SMOOTH_SETS):
+        reach = chest.SMOOTH_HALF - 2 * s
+        for h in range(chest.SMOOTH_HALF + 1):
+            weights = np.array([np.cos(np.pi * j / (2 * (reach + 1))) ** 2 if j <= reach else 0.0
+                                for j in range(chest.SMOOTH_HALF + 1)])
+            count = np.array([1] + [2 if j <= h else 1 for j in range(1, chest.SMOOTH_HALF + 1)])
+            taps[s, h] = np.round(weights * chest.TAP_ONE / np.sum(count * weights))
+            taps[s, h, 0] += chest.TAP_ONE - np.sum(count * taps[s, h])
     return taps
 
 
@@ -209,7 +228,7 @@ def write_inputs(directory, scenario):
     """Write the tables and the FFT output stream for the testbench."""
     lines = []
     for setting in scenario.settings:
-        lines.append(f"{setting['cp_long']} {setting['smooth_en']}")
+        lines.append(f"{setting['cp_long']} {setting['smooth_en']} " + " ".join(str(int(v)) for v in setting["thr"]))
         lines.append(" ".join(str(int(v)) for v in np.asarray(setting['taps']).ravel()))
     lines.append(" ".join(str(int(v)) for v in scenario.long_qpsk))
     lines.append(" ".join(str(int(v)) for v in scenario.pilot_mask))
@@ -448,6 +467,9 @@ def check_chest(check, directory, scenario, sym_rows):
         done = [r for r in done_rows if ls2_ready < r[0] <= ls2_ready + DONE_AT]
         check.expect(len(done) == 1 and done[0][0] - ls2_ready == DONE_AT and done[0][1] == ls1.pkt,
                      f"packet {number}: chest_done {done}")
+        if done:
+            check.expect(done[0][2] == model.smooth_set,
+                         f"packet {number}: smoothing set {done[0][2]} != {model.smooth_set}")
         corr = [r for r in corr_rows if ls2_ready < r[0] <= ls2_ready + CORR_AT]
         check.expect(len(corr) == 1 and corr[0][0] - ls2_ready == CORR_AT, f"packet {number}: corr {corr}")
         if corr:
@@ -484,8 +506,8 @@ def compare_pilots(check, scenario, got_rows, expected, ls2_ready):
 
 def base_scenario(num_ant, seed):
     rng = np.random.default_rng(seed)
-    settings = [{"cp_long": 0, "smooth_en": 1, "taps": chest.reset_taps()},
-                {"cp_long": 1, "smooth_en": 0, "taps": default_taps()}]
+    settings = [{"cp_long": 0, "smooth_en": 1, "taps": chest.reset_taps(), "thr": list(chest.RESET_THRESHOLDS)},
+                {"cp_long": 1, "smooth_en": 0, "taps": default_taps(), "thr": [65400, 64000]}]
     scenario = Scenario(num_ant, rng.integers(0, 4, FFT_N), pilot_table_with_collisions(), settings)
     return rng, scenario
 
@@ -502,6 +524,15 @@ def single_tap():
     taps = np.zeros((chest.SMOOTH_HALF + 1, chest.SMOOTH_HALF + 1), np.int64)
     taps[:, 0] = chest.TAP_ONE
     return taps
+
+
+def normalized_spread(spread):
+    """Normalized correlation parts and power of the set choice, from the spread sums."""
+    c_re, c_im, power = spread
+    shift = 31 if power == 0 else 30 - power.bit_length() + 1
+    limit = 1 << 17
+    clip = lambda v: max(-limit, min(limit - 1, v))
+    return clip((c_re << shift) >> 15), clip((c_im << shift) >> 15), (power << shift) >> 15
 
 
 def wrap_int(value, width):
@@ -537,7 +568,7 @@ async def delay_20_unbiased(dut):
 
     truth = 8000.0 / np.sqrt(2) * np.array(responses)
     ls1, ls2 = scenario.symbols[0], scenario.symbols[1]
-    taps = scenario.settings[0]["taps"]
+    taps = scenario.settings[0]["taps"][models[0].smooth_set]
     estimate = float_estimate(scenario.long_qpsk, ls1, ls2, taps)
     plain = float_estimate(scenario.long_qpsk, ls1, ls2, taps, remove_slope=False)
     used = chest.used_bins() % FFT_N
@@ -551,7 +582,7 @@ async def delay_20_unbiased(dut):
         check.expect(abs(float_error.mean()) < 1e-4, f"floating smoother biased by {abs(float_error.mean())}")
         check.expect(abs(rtl_error.mean()) < 5e-4, f"fixed smoother biased by {abs(rtl_error.mean())}")
         check.expect(np.sqrt(np.mean(abs(rtl_error) ** 2)) < 1e-3, "fixed estimate off the channel")
-        check.expect(abs(plain_error.mean()) > 0.05, "smoothing without slope removal shows no bias")
+        check.expect(abs(plain_error.mean()) > 0.02, "smoothing without slope removal shows no bias")
         slope = -20 / FFT_N * 65536
         check.expect(abs(wrap_int(models[0].alpha - round(slope), 16)) <= 2,
                      f"alpha {models[0].alpha} for a 20-sample delay ({slope:.1f})")
@@ -588,7 +619,7 @@ async def multipath_two_packets(dut):
                      f"delta {model.delta} for {want}")
 
     ls1, ls2 = scenario.symbols[0], scenario.symbols[1]
-    estimate = float_estimate(scenario.long_qpsk, ls1, ls2, scenario.settings[0]["taps"])
+    estimate = float_estimate(scenario.long_qpsk, ls1, ls2, scenario.settings[0]["taps"][models[0].smooth_set])
     used = chest.used_bins() % FFT_N
     fixed = models[0].result.h_re + 1j * models[0].result.h_im
     for a in range(num_ant):
@@ -633,10 +664,10 @@ async def saturation_and_extreme_taps(dut):
     directory = directory_of()
     num_ant = num_antennas(dut)
     rng, scenario = base_scenario(num_ant, 53)
-    taps = np.zeros((chest.SMOOTH_HALF + 1, chest.SMOOTH_HALF + 1), np.int64)
+    taps = np.zeros((SMOOTH_SETS, chest.SMOOTH_HALF + 1, chest.SMOOTH_HALF + 1), np.int64)
     for h in range(chest.SMOOTH_HALF + 1):
-        taps[h, 0] = 2047
-        taps[h, 1:h + 1] = [(-2048 if j % 2 else 1200) for j in range(1, h + 1)]
+        taps[:, h, 0] = 2047
+        taps[:, h, 1:] = [(-2048 if j % 2 else 1200) for j in range(1, chest.SMOOTH_HALF + 1)]
     scenario.settings[0]["taps"] = taps
     responses = [channel([2, 6], [1.0, 0.7j]) for _ in range(num_ant)]
     add_packet(scenario, rng, 0, responses, 15000.0, 30.0, 0.002, 1, 30)
@@ -681,4 +712,55 @@ async def packet_without_ls2(dut):
     sym_rows = check_bin_store(check, directory, scenario)
     models = check_chest(check, directory, scenario, sym_rows)
     check.expect(len(models) == 1, f"{len(models)} complete packets modelled")
+    check.finish()
+
+
+@cocotb.test()
+async def long_channel_wide_set(dut):
+    """A 48-sample channel takes the widest set and a flat one the narrowest, each from its own thresholds."""
+    directory = directory_of()
+    num_ant = num_antennas(dut)
+    rng, scenario = base_scenario(num_ant, 71)
+    responses = []
+    for a in range(num_ant):
+        delays = np.arange(48)
+        gains = (rng.standard_normal(48) + 1j * rng.standard_normal(48)) * np.exp(-delays / 32)
+        responses.append(channel(delays + 4, gains / np.sqrt(np.sum(abs(gains) ** 2))))
+    add_packet(scenario, rng, 0, responses, 6000.0, 6000.0 * 0.02, 0.001, 1, 20)
+    scenario.settings[1].update({"cp_long": 0, "smooth_en": 1, "taps": default_taps()})
+    add_packet(scenario, rng, 1, [channel([2], [0.8]) for _ in range(num_ant)], 6000.0, 10.0, 0.0, 1, 40)
+    await run_stream(dut, directory, scenario)
+
+    check = Checker("long_channel_wide_set")
+    sym_rows = check_bin_store(check, directory, scenario)
+    models = check_chest(check, directory, scenario, sym_rows)
+    sets = [model.smooth_set for model in models]
+    log(f"sets chosen {sets}, spread sums {[model.result.spread_sum for model in models]}")
+    check.expect(sets == [SMOOTH_SETS - 1, 0], f"sets {sets} for a long and a flat channel")
+    check.finish()
+
+
+@cocotb.test()
+async def threshold_tie_keeps_narrower_set(dut):
+    """A coherence exactly at a threshold does not count, one step past it does."""
+    directory = directory_of()
+    num_ant = num_antennas(dut)
+    rng, scenario = base_scenario(num_ant, 83)
+    # Real responses keep the correlation real, so its square is a perfect square
+    responses = [channel([-6, 0, 6], [0.2, 0.8, 0.2]) for _ in range(num_ant)]
+    add_packet(scenario, rng, 0, responses, 7000.0, 0.0, 0.0, 1, 20)
+    ls1, ls2 = scenario.symbols[0], scenario.symbols[1]
+    probe = Estimate(scenario, scenario.settings[0], ls1, ls2)
+    c_re, c_im, power = normalized_spread(probe.result.spread_sum)
+    check = Checker("threshold_tie_keeps_narrower_set")
+    check.expect(c_im == 0 and 0 < c_re < power, f"normalized spread {c_re}, {c_im}, {power} unusable")
+    at = -(-(c_re << 16) // power)
+    past = -(-((c_re + 1) << 16) // power)
+    scenario.settings[0]["thr"] = [at, past]
+    log(f"normalized correlation {c_re}, power {power}, thresholds {at} (tie) and {past}")
+    await run_stream(dut, directory, scenario)
+
+    sym_rows = check_bin_store(check, directory, scenario)
+    models = check_chest(check, directory, scenario, sym_rows)
+    check.expect(models[0].smooth_set == 1, f"model chose set {models[0].smooth_set} at a tie")
     check.finish()
