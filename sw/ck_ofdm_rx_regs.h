@@ -83,12 +83,20 @@
 
 #define CK_REG_SMOOTH             0x038u
 #define CK_SMOOTH_EN              0x00000001u
+#define CK_REG_SMOOTH_THR         0x03Cu
+#define CK_SMOOTH_THR1_SHIFT      0u
+#define CK_SMOOTH_THR2_SHIFT      16u
+#define CK_SMOOTH_THR_MASK        0x0000FFFFu
 
-/* Smoothing tap j of the set for half-width h, j from 0 to h */
+/* Smoothing tap j (0 to 8) of the window for half-width h, set 0 */
 #define CK_REG_SMOOTH_TAP(h, j)   (0x180u + 0x40u * (h) + 4u * (j))
 #define CK_SMOOTH_TAP_MASK        0x00000FFFu
 #define CK_SMOOTH_HALF            8u
 #define CK_SMOOTH_TAP_ONE         1024u
+
+/* Smoothing tap j of the window for half-width h, sets 1 and 2 */
+#define CK_REG_SMOOTH_SET_TAP(s, h, j) (0x800u + 4u * (81u * ((s) - 1u) + 9u * (h) + (j)))
+#define CK_SMOOTH_SETS            3u
 
 /* Detector settings, used live */
 #define CK_REG_DET0               0x0C0u
@@ -113,6 +121,8 @@
 #define CK_RES_SLIPS_LATE_SHIFT   0u
 #define CK_RES_SLIPS_EARLY_SHIFT  8u
 #define CK_REG_RES_FAIL           0x11Cu
+#define CK_REG_RES_SMOOTH         0x120u
+#define CK_RES_SMOOTH_SET_MASK    0x00000003u
 
 /* Counters */
 #define CK_REG_CNT_CLEAR          0x13Cu
