@@ -196,48 +196,55 @@ therefore holds 9 times 9 taps, and every tap is in use.
 Set selection
 ~~~~~~~~~~~~~
 
-The LS1 pass measures how far the channel spreads in delay with the
-correlation of the raw estimate at a distance of two bins. Over every pair
-of used bins ``k`` and ``k+2`` of one half band (``k`` = -200 to -3 and +1 to
-+198, 198 pairs per half band) and every antenna:
+The LS1 pass measures how far the channel spreads in delay by comparing the
+correlation of the raw estimate at a distance of two bins with the one at a
+distance of one bin. Over every antenna, ``C1`` runs over the adjacent pairs
+of ``T`` (``k`` and ``k+1`` used and in one half band, 199 pairs per half
+band) and ``C2`` over the pairs two bins apart in one half band (``k`` =
+-200 to -3 and +1 to +198, 198 pairs per half band):
 
 .. code-block:: text
 
-   C = sum rnd(R[k+2] conj(R[k]), 12)
-   P = sum over used k of w[k] rnd(|R[k]|^2, 13)
-   w[k] = 1 for k = -200, -199, -2, -1, +1, +2, +199, +200, else 2
+   C1 = sum R[k+1] conj(R[k])
+   C2 = sum R[k+2] conj(R[k])
 
-``w[k]`` counts the pairs that contain bin ``k``, so ``P`` is the power
-that matches ``C``, and the coherence ``rho = |C| / P`` is 1 for a channel
-of one path without noise and falls as the channel spreads. Each product is
-exact (33 bits for ``C``, 32 bits for ``|R|^2``). Each rounded term of ``C``
-lies within plus or minus 2^19 and ``C`` (at most 1,584 terms) is held in 32
-bits. Each weighted term of ``P`` is at most 2^19 and ``P`` (at most 1,600
-terms) is held in 32 bits. ``P`` is never negative. An antenna that the mask
-removes carries zero bins and adds nothing.
+Both sums are exact. Each product is at most 2^31 in each part, and ``C1``
+and ``C2`` (at most 1,592 terms) are held in 48 bits without overflow. An
+antenna that the mask removes carries zero bins and adds nothing.
 
-Once ``C`` and ``P`` are complete, the estimator compares ``rho`` with two
+Noise adds to neither sum on average, because it is independent from bin to
+bin. The coherence ``rho = |C2| / |C1|`` therefore depends on the channel
+and not on the SNR. It is 198/199 for a channel of one path without noise,
+from the pair counts, and falls as the channel spreads.
+
+Once both sums are complete, the estimator compares ``rho`` with two
 thresholds ``t1`` and ``t2`` (16-bit fractions of 2^16) by multiplications
 alone:
 
 .. code-block:: text
 
-   s    = largest of 0..31 with P * 2^s < 2^31      (31 when P = 0)
-   Pn   = (P * 2^s) >> 15                           (16 bits, unsigned)
-   Cre  = sat((C_re * 2^s) >>> 15, 18)
-   Cim  = sat((C_im * 2^s) >>> 15, 18)
-   M    = Cre^2 + Cim^2                             (36 bits, unsigned)
-   Qi   = (ti * Pn) >> 16                           (16 bits, i = 1, 2)
-   set  = [M < Q1^2] + [M < Q2^2]
+   s    = largest of 0..47 for which both parts of C1 * 2^s
+          fit in 48 signed bits                  (47 when both are 0 or -1)
+   N1re = (C1_re * 2^s) >>> 30                   (18 bits)
+   N1im = (C1_im * 2^s) >>> 30
+   N2re = sat((C2_re * 2^s) >>> 30, 18)
+   N2im = sat((C2_im * 2^s) >>> 30, 18)
+   M1   = N1re^2 + N1im^2                        (36 bits, unsigned)
+   M2   = N2re^2 + N2im^2                        (36 bits, unsigned)
+   Li   = (ti^2 >> 16) * (M1 >> 16)              (36 bits, i = 1, 2)
+   set  = [M2 < L1] + [M2 < L2]
 
-The shifts are exact on integers of sufficient width (``C * 2^s`` needs 63
+The shifts are exact on integers of sufficient width (``C * 2^s`` needs 95
 bits), ``>>`` and ``>>>`` truncate toward minus infinity, and ``[x]`` is 1
-when ``x`` holds, else 0. A coherence equal to a threshold (``M = Qi^2``)
-does not count, so a tie keeps the narrower set. With ``Pn`` at least 2^15
-for any nonzero ``P``, ``Qi`` resolves the coherence to 2^-15. The set is
-the number of thresholds that the coherence falls below. You normally
-program ``t1 >= t2``, so that set 1 starts below ``t1`` and set 2 below
-``t2``. Both thresholds at zero keep set 0 for every packet.
+when ``x`` holds, else 0. ``C2`` can exceed ``C1`` in magnitude, so its
+normalized parts saturate, while those of ``C1`` always fit. A coherence
+equal to a threshold (``M2 = Li``) does not count, so a tie keeps the
+narrower set. For any nonzero ``C1`` the larger part of ``N1`` is at least
+2^16, so ``M2`` and ``Li`` resolve the coherence to about 2^-16. ``C1 = 0``
+gives ``Li = 0`` and set 0. The set is the number of thresholds that the
+coherence falls below. You normally program ``t1 >= t2``, so that set 1
+starts below ``t1`` and set 2 below ``t2``. Both thresholds at zero keep set
+0 for every packet.
 
 The choice is made at the end of the LS1 pass, from the thresholds of the
 LS1 symbol's packet context, and the LS2 pass of the same packet smooths
@@ -374,9 +381,11 @@ target:
      - 0.224
      - 234, 214, 163, 92, 17, -41, -63, -35, 48
 
-The reset thresholds are ``t1`` = 65208 (coherence 0.9950) and ``t2`` =
-65077 (0.9930). At 30 dB SNR a flat channel measures a coherence near
-0.9992 and the dense 48-sample profile 0.95 to 0.97.
+The reset thresholds are ``t1`` = 65076 and ``t2`` = 64555, 0.2% and 1%
+below the coherence of one path (65208.7 in the same units). A flat channel
+measures the coherence of one path within about 0.1% at 20 dB SNR and
+above, the short 16-sample profile lies mostly within 0.7% of it, and the
+dense 48-sample profile 2% to 4% below it.
 
 Settings
 --------
@@ -453,7 +462,7 @@ the estimator's input.
    * - LS1: last raw word written
      - 205
    * - LS1: smoothing set chosen
-     - 224
+     - 226
    * - LS1: ``alpha`` ready
      - 235
    * - LS2: last final word written
