@@ -85,8 +85,9 @@
 #define CK_SMOOTH_EN              0x00000001u
 #define CK_REG_SMOOTH_THR         0x03Cu
 #define CK_SMOOTH_THR1_SHIFT      0u
+#define CK_SMOOTH_THR1_MASK       0x0000FFFFu
 #define CK_SMOOTH_THR2_SHIFT      16u
-#define CK_SMOOTH_THR_MASK        0x0000FFFFu
+#define CK_SMOOTH_THR2_MASK       0xFFFF0000u
 
 /* Smoothing tap j (0 to 8) of the window for half-width h, set 0 */
 #define CK_REG_SMOOTH_TAP(h, j)   (0x180u + 0x40u * (h) + 4u * (j))
