@@ -54,6 +54,7 @@ module ck_chest
   localparam int unsigned STAGE_TERM_GATE = 8;
   localparam int unsigned STAGE_SUM_DONE = 13;
   localparam int unsigned STAGE_COEF = 13;
+  localparam int unsigned STAGE_SPREAD_DONE = 15;
   localparam int unsigned STAGE_BACK = 18;
   localparam int unsigned STAGE_FINAL = 22;
   localparam int unsigned NUM_STAGES = STAGE_FINAL + 1;
@@ -65,7 +66,7 @@ module ck_chest
   localparam int unsigned ANT_SUM_W = LANE_SUM_W + 2;
   localparam int unsigned ACC_W = 32;
   localparam int unsigned HALF_ACC_W = ACC_W / 2;
-  localparam int unsigned SPREAD_W = 21;
+  localparam int unsigned SPREAD_W = 33;
 
   // Frequency correction
   localparam int unsigned FREQ_SCALE_W = 16;
@@ -93,8 +94,7 @@ module ck_chest
     logic [1:0]                  adjacent;
     logic [1:0][HALF_W-1:0]      half;
     logic [1:0]                  tail_down;
-    logic [1:0]                  lag;
-    logic [1:0][1:0]             weight;
+    logic [1:0]                  apart;
     logic [1:0][1:0]             flip;
     logic [1:0]                  pilot;
     logic [1:0][PILOT_IDX_W-1:0] pilot_index;
@@ -141,11 +141,12 @@ module ck_chest
   logic [SMOOTH_HALF-1:0] keep_high_q[2];
 
   // Smoothing set choice
-  logic [1:0] lag_valid;
-  logic [1:0][1:0] power_weight;
-  logic signed [SPREAD_W-1:0] lag_re[NUM_ANT][2];
-  logic signed [SPREAD_W-1:0] lag_im[NUM_ANT][2];
-  logic signed [SPREAD_W-1:0] power[NUM_ANT][2];
+  logic [1:0] near_valid;
+  logic [1:0] far_valid;
+  logic signed [SPREAD_W-1:0] near_re[NUM_ANT][2];
+  logic signed [SPREAD_W-1:0] near_im[NUM_ANT][2];
+  logic signed [SPREAD_W-1:0] far_re[NUM_ANT][2];
+  logic signed [SPREAD_W-1:0] far_im[NUM_ANT][2];
   logic choose;
   logic set_valid;
   logic [SMOOTH_SET_W-1:0] set_next;
@@ -282,9 +283,8 @@ module ck_chest
       req_info.used[e] = is_used(bin);
       req_info.half[e] = half_width(bin);
       req_info.tail_down[e] = tail_down(bin);
-      req_info.lag[e] = is_used(bin) && is_used(bin - (ONE_BIN <<< 1))
+      req_info.apart[e] = is_used(bin) && is_used(bin - (ONE_BIN <<< 1))
           && (bin < 0) == (bin - (ONE_BIN <<< 1) < 0);
-      req_info.weight[e] = power_weight_of(bin);
       req_info.flip[e] = long_qpsk[index] ^ {2{pass_ls2}};
       req_info.pilot[e] = pilot_mask[index];
       req_info.pilot_index[e] = '0;
@@ -424,15 +424,10 @@ module ck_chest
       & (pass_ls2 ? info_q[STAGE_TERM_GATE].used : info_q[STAGE_TERM_GATE].adjacent);
 
   // The spread terms come from the LS1 pass alone
-  assign lag_valid = {2{stage_valid[STAGE_TERM_GATE] && !pass_ls2}}
-      & info_q[STAGE_TERM_GATE].lag;
-
-  always_comb begin
-    for (int unsigned e = 0; e < 2; e++) begin
-      power_weight[e] = stage_valid[STAGE_TERM_GATE] && !pass_ls2
-          ? info_q[STAGE_TERM_GATE].weight[e] : 2'd0;
-    end
-  end
+  assign near_valid = {2{stage_valid[STAGE_TERM_GATE] && !pass_ls2}}
+      & info_q[STAGE_TERM_GATE].adjacent;
+  assign far_valid = {2{stage_valid[STAGE_TERM_GATE] && !pass_ls2}}
+      & info_q[STAGE_TERM_GATE].apart;
 
   for (genvar a = 0; a < NUM_ANT; a++) begin : g_ant
     ck_chest_antenna #(
@@ -456,13 +451,14 @@ module ck_chest
         .coef        (coef_q),
         .keep_low    (keep_low_q),
         .keep_high   (keep_high_q),
-        .lag_valid   (lag_valid),
-        .power_weight(power_weight),
+        .near_valid  (near_valid),
+        .far_valid   (far_valid),
         .term_re     (term_re[a]),
         .term_im     (term_im[a]),
-        .lag_re      (lag_re[a]),
-        .lag_im      (lag_im[a]),
-        .power       (power[a]),
+        .near_re     (near_re[a]),
+        .near_im     (near_im[a]),
+        .far_re      (far_re[a]),
+        .far_im      (far_im[a]),
         .final_pair  (final_pair[a]),
         .ram_wr_en   (ram_wr_en),
         .ram_wr_final(ram_wr_final),
@@ -533,7 +529,7 @@ module ck_chest
   end
 
   // Measure the spread over the LS1 pass and choose the window set
-  assign choose = angle_start && state == ST_LS1;
+  assign choose = stage_valid[STAGE_SPREAD_DONE] && stage_last[STAGE_SPREAD_DONE] && !pass_ls2;
 
   ck_chest_spread #(
       .NUM_ANT (NUM_ANT),
@@ -542,9 +538,10 @@ module ck_chest
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (start_ls1),
-      .lag_re   (lag_re),
-      .lag_im   (lag_im),
-      .power    (power),
+      .near_re  (near_re),
+      .near_im  (near_im),
+      .far_re   (far_re),
+      .far_im   (far_im),
       .choose   (choose),
       .threshold(ctx.chest.smooth_thr),
       .set_valid(set_valid),
@@ -710,20 +707,6 @@ module ck_chest
       above = EDGE_BIN - bin;
     end
     return above < below;
-  endfunction
-
-  // Pairs two bins apart that hold a used bin, counted in the power sum
-  function automatic logic [1:0] power_weight_of(input logic signed [SIGNED_BIN_W-1:0] bin);
-    logic signed [SIGNED_BIN_W-1:0] room;
-    if (!is_used(bin)) begin
-      return 2'd0;
-    end
-    room = bin < 0 ? bin + EDGE_BIN : EDGE_BIN - bin;
-    if (room < (ONE_BIN <<< 1) || bin == -ONE_BIN || bin == -(ONE_BIN <<< 1)
-        || bin == ONE_BIN || bin == (ONE_BIN <<< 1)) begin
-      return 2'd1;
-    end
-    return 2'd2;
   endfunction
 
   // Phase of the lowest used bin, 200 alpha, from shifts

@@ -6,7 +6,7 @@ module ck_chest_antenna
     parameter type bin_t = ck_bin_t,
     parameter type chan_t = ck_chan_t,
     parameter int unsigned TERM_W = 22,
-    parameter int unsigned SPREAD_W = 21
+    parameter int unsigned SPREAD_W = 33
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -23,13 +23,14 @@ module ck_chest_antenna
     input  logic signed [SMOOTH_TAP_W-1:0]      coef        [2][SMOOTH_HALF+1],
     input  logic        [ SMOOTH_HALF-1:0]      keep_low    [2],
     input  logic        [ SMOOTH_HALF-1:0]      keep_high   [2],
-    input  logic        [             1:0]      lag_valid,
-    input  logic        [             1:0][1:0] power_weight,
+    input  logic        [             1:0]      near_valid,
+    input  logic        [             1:0]      far_valid,
     output logic signed [      TERM_W-1:0]      term_re     [2],
     output logic signed [      TERM_W-1:0]      term_im     [2],
-    output logic signed [    SPREAD_W-1:0]      lag_re      [2],
-    output logic signed [    SPREAD_W-1:0]      lag_im      [2],
-    output logic signed [    SPREAD_W-1:0]      power       [2],
+    output logic signed [    SPREAD_W-1:0]      near_re     [2],
+    output logic signed [    SPREAD_W-1:0]      near_im     [2],
+    output logic signed [    SPREAD_W-1:0]      far_re      [2],
+    output logic signed [    SPREAD_W-1:0]      far_im      [2],
     output chan_t       [             1:0]      final_pair,
     input  logic                                ram_wr_en,
     input  logic                                ram_wr_final,
@@ -49,8 +50,6 @@ module ck_chest_antenna
   localparam int unsigned BACK_PROD_W = FLAT_W + COS_W + 1;
   localparam int unsigned ROT_SHIFT = COS_W - 2;
   localparam int unsigned TERM_SHIFT = 12;
-  localparam int unsigned LAG_SHIFT = 12;
-  localparam int unsigned POWER_SHIFT = 13;
   localparam int unsigned SQUARE_W = 2 * EST_W + 1;
   localparam int unsigned WINDOW_PAIRS = SMOOTH_HALF + 1;
   localparam int unsigned WINDOW_BINS = 2 * SMOOTH_HALF + 1;
@@ -58,8 +57,6 @@ module ck_chest_antenna
   localparam logic [SUM_TERM_W-1:0] TERM_ROUND = SUM_TERM_W'(1) << (TERM_SHIFT - 1);
   localparam logic [ROT_PROD_W-1:0] ROT_ROUND = ROT_PROD_W'(1) << (ROT_SHIFT - 1);
   localparam logic [BACK_PROD_W-1:0] BACK_ROUND = BACK_PROD_W'(1) << (ROT_SHIFT - 1);
-  localparam logic [SQUARE_W-1:0] LAG_ROUND = SQUARE_W'(1) << (LAG_SHIFT - 1);
-  localparam logic [SQUARE_W-1:0] POWER_ROUND = SQUARE_W'(1) << (POWER_SHIFT - 1);
 
   // Complex values of this datapath
   typedef struct packed {
@@ -90,9 +87,8 @@ module ck_chest_antenna
   est_t [1:0] oper_b_q;
   est_t [1:0] lag_now_q;
   est_t [1:0] lag_before_q;
-  logic signed [SQUARE_W-1:0] lag_sum_re[2];
-  logic signed [SQUARE_W-1:0] lag_sum_im[2];
-  logic signed [SQUARE_W-1:0] power_sum[2];
+  logic signed [SQUARE_W-1:0] far_sum_re[2];
+  logic signed [SQUARE_W-1:0] far_sum_im[2];
   logic signed [SUM_TERM_W-1:0] sum_re[2];
   logic signed [SUM_TERM_W-1:0] sum_im[2];
   logic signed [ROT_PROD_W-1:0] rot_re[2];
@@ -201,18 +197,25 @@ module ck_chest_antenna
       end
     end
 
-    // Correlate at a distance of two bins and take the power
+    // Keep the exact neighbour products of the LS1 pass
+    // The phase sum multiplies twice the later estimate and carries its
+    // rounding constant, both of which come off here.
+    always_ff @(posedge clk) begin
+      near_re[e] <= near_valid[e] ? SPREAD_W'((sum_re[e] - $signed(TERM_ROUND)) >>> 1) : '0;
+      near_im[e] <= near_valid[e] ? SPREAD_W'((sum_im[e] - $signed(TERM_ROUND)) >>> 1) : '0;
+    end
+
+    // Correlate at a distance of two bins
     ck_chest_dot #(
         .NUM_TERMS(2),
         .A_W      (EST_W),
         .B_W      (EST_W),
-        .SUM_W    (SQUARE_W),
-        .ADDEND   (LAG_ROUND)
-    ) u_lag_re (
+        .SUM_W    (SQUARE_W)
+    ) u_far_re (
         .clk(clk),
         .a  ('{lag_now_q[e].re, lag_now_q[e].im}),
         .b  ('{lag_before_q[e].re, lag_before_q[e].im}),
-        .sum(lag_sum_re[e])
+        .sum(far_sum_re[e])
     );
 
     ck_chest_dot #(
@@ -220,37 +223,17 @@ module ck_chest_antenna
         .A_W      (EST_W),
         .B_W      (EST_W),
         .SUM_W    (SQUARE_W),
-        .NEGATE   (2'b10),
-        .ADDEND   (LAG_ROUND)
-    ) u_lag_im (
+        .NEGATE   (2'b10)
+    ) u_far_im (
         .clk(clk),
         .a  ('{lag_now_q[e].im, lag_now_q[e].re}),
         .b  ('{lag_before_q[e].re, lag_before_q[e].im}),
-        .sum(lag_sum_im[e])
+        .sum(far_sum_im[e])
     );
 
-    ck_chest_dot #(
-        .NUM_TERMS(2),
-        .A_W      (EST_W),
-        .B_W      (EST_W),
-        .SUM_W    (SQUARE_W),
-        .ADDEND   (POWER_ROUND)
-    ) u_power (
-        .clk(clk),
-        .a  ('{lag_now_q[e].re, lag_now_q[e].im}),
-        .b  ('{lag_now_q[e].re, lag_now_q[e].im}),
-        .sum(power_sum[e])
-    );
-
-    // Count a bin's power once per pair that holds it
     always_ff @(posedge clk) begin
-      lag_re[e] <= lag_valid[e] ? SPREAD_W'(lag_sum_re[e] >>> LAG_SHIFT) : '0;
-      lag_im[e] <= lag_valid[e] ? SPREAD_W'(lag_sum_im[e] >>> LAG_SHIFT) : '0;
-      case (power_weight[e])
-        2'd1: power[e] <= SPREAD_W'(power_sum[e] >>> POWER_SHIFT);
-        2'd2: power[e] <= SPREAD_W'(power_sum[e] >>> POWER_SHIFT) <<< 1;
-        default: power[e] <= '0;
-      endcase
+      far_re[e] <= far_valid[e] ? SPREAD_W'(far_sum_re[e]) : '0;
+      far_im[e] <= far_valid[e] ? SPREAD_W'(far_sum_im[e]) : '0;
     end
 
     // Remove the phase slope

@@ -4,82 +4,87 @@ module ck_chest_spread
   import ck_pkg::*;
 #(
     parameter int unsigned NUM_ANT = 1,
-    parameter int unsigned SPREAD_W = 21
+    parameter int unsigned SPREAD_W = 33
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic                                           clear,
-    input  logic signed [    SPREAD_W-1:0]                 lag_re   [NUM_ANT][2],
-    input  logic signed [    SPREAD_W-1:0]                 lag_im   [NUM_ANT][2],
-    input  logic signed [    SPREAD_W-1:0]                 power    [NUM_ANT][2],
-    input  logic                                           choose,
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               clear,
+    input  logic signed [        SPREAD_W-1:0]                 near_re  [NUM_ANT][2],
+    input  logic signed [        SPREAD_W-1:0]                 near_im  [NUM_ANT][2],
+    input  logic signed [        SPREAD_W-1:0]                 far_re   [NUM_ANT][2],
+    input  logic signed [        SPREAD_W-1:0]                 far_im   [NUM_ANT][2],
+    input  logic                                               choose,
     input  logic        [SMOOTH_NUM_THR-1:0][SMOOTH_THR_W-1:0] threshold,
-    output logic                                           set_valid,
-    output logic        [  SMOOTH_SET_W-1:0]               set
+    output logic                                               set_valid,
+    output logic        [  SMOOTH_SET_W-1:0]                   set
 );
 
   // Sums
-  localparam int unsigned NUM_SUMS = 3;
-  localparam int unsigned SUM_C_RE = 0;
-  localparam int unsigned SUM_C_IM = 1;
-  localparam int unsigned SUM_P = 2;
+  localparam int unsigned NUM_SUMS = 4;
+  localparam int unsigned NEAR_RE = 0;
+  localparam int unsigned NEAR_IM = 1;
+  localparam int unsigned FAR_RE = 2;
+  localparam int unsigned FAR_IM = 3;
   localparam int unsigned LANE_SUM_W = SPREAD_W + 1;
   localparam int unsigned ANT_SUM_W = LANE_SUM_W + $clog2(NUM_ANT + 1);
-  localparam int unsigned ACC_W = 32;
-  localparam int unsigned HALF_ACC_W = ACC_W / 2;
+  localparam int unsigned ACC_W = 48;
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned NUM_CHUNKS = ACC_W / CHUNK_W;
 
   // Normalization
   localparam int unsigned SHIFT_W = $clog2(ACC_W);
   localparam int unsigned WIDE_W = 2 * ACC_W - 1;
-  localparam int unsigned NORM_DROP = 15;
-  localparam int unsigned POWER_NORM_W = 16;
-  localparam int unsigned CORR_NORM_W = 18;
-  localparam int unsigned MAG_W = 2 * CORR_NORM_W + 1;
-  localparam int unsigned SCALED_W = 2 * (SMOOTH_THR_W + 1);
-  localparam int unsigned LIMIT_W = 2 * (POWER_NORM_W + 1);
+  localparam int unsigned NORM_DROP = 30;
+  localparam int unsigned NORM_W = 18;
+  localparam int unsigned SQUARE_W = 2 * NORM_W;
+  localparam int unsigned MAG_W = SQUARE_W + 1;
+  localparam int unsigned FRACTION_W = SMOOTH_THR_W + 1;
+  localparam int unsigned FRACTION_SQ_W = 2 * FRACTION_W;
+  localparam int unsigned TOP_DROP = 16;
+  localparam int unsigned TOP_W = SQUARE_W - TOP_DROP;
+  localparam int unsigned LIMIT_W = (TOP_W + 1) + (2 * SMOOTH_THR_W - TOP_DROP + 1);
   localparam int unsigned DOT_LATENCY = 3;
 
   // Choice pipeline stages, counted from the choose request
   localparam int unsigned STAGE_SHIFT = 1;
   localparam int unsigned STAGE_NORM = STAGE_SHIFT + 2;
-  localparam int unsigned STAGE_SCALED = STAGE_NORM + DOT_LATENCY;
-  localparam int unsigned STAGE_LIMIT = STAGE_SCALED + DOT_LATENCY;
+  localparam int unsigned STAGE_SQUARE = STAGE_NORM + DOT_LATENCY;
+  localparam int unsigned STAGE_LIMIT = STAGE_SQUARE + DOT_LATENCY;
   localparam int unsigned STAGE_SET = STAGE_LIMIT + 1;
 
-  localparam logic signed [CORR_NORM_W-1:0] CORR_MAX = {1'b0, {(CORR_NORM_W - 1) {1'b1}}};
-  localparam logic signed [CORR_NORM_W-1:0] CORR_MIN = {1'b1, {(CORR_NORM_W - 1) {1'b0}}};
+  localparam logic signed [NORM_W-1:0] NORM_MAX = {1'b0, {(NORM_W - 1) {1'b1}}};
+  localparam logic signed [NORM_W-1:0] NORM_MIN = {1'b1, {(NORM_W - 1) {1'b0}}};
 
   logic signed [LANE_SUM_W-1:0] lane_sum_q[NUM_SUMS][NUM_ANT];
   logic signed [ANT_SUM_W-1:0] ant_sum_q[NUM_SUMS];
-  logic [HALF_ACC_W:0] acc_low[NUM_SUMS];
-  logic [HALF_ACC_W-1:0] acc_high[NUM_SUMS];
   logic signed [ACC_W-1:0] total[NUM_SUMS];
 
+  logic [ACC_W-2:0] spread;
   logic [SHIFT_W-1:0] shift;
   logic [SHIFT_W-1:0] shift_q;
   logic signed [ACC_W-1:0] total_q[NUM_SUMS];
   logic signed [WIDE_W-1:0] wide_q[NUM_SUMS];
-  logic signed [CORR_NORM_W-1:0] corr_norm_q[2];
-  logic signed [POWER_NORM_W:0] power_norm_q;
-  logic signed [MAG_W-1:0] magnitude;
-  logic signed [MAG_W-1:0] magnitude_q[DOT_LATENCY];
-  logic signed [SCALED_W-1:0] scaled[SMOOTH_NUM_THR];
-  logic signed [POWER_NORM_W:0] limit_in[SMOOTH_NUM_THR];
+  logic signed [NORM_W-1:0] norm_q[NUM_SUMS];
+  logic signed [MAG_W-1:0] near_mag;
+  logic signed [MAG_W-1:0] far_mag;
+  logic signed [MAG_W-1:0] far_mag_q[DOT_LATENCY];
+  logic signed [TOP_W:0] near_top;
   logic signed [LIMIT_W-1:0] limit[SMOOTH_NUM_THR];
   logic [STAGE_SET:1] valid_q;
 
   // Add both lanes of every antenna
   always_ff @(posedge clk) begin
     for (int unsigned a = 0; a < NUM_ANT; a++) begin
-      lane_sum_q[SUM_C_RE][a] <= LANE_SUM_W'(lag_re[a][0]) + LANE_SUM_W'(lag_re[a][1]);
-      lane_sum_q[SUM_C_IM][a] <= LANE_SUM_W'(lag_im[a][0]) + LANE_SUM_W'(lag_im[a][1]);
-      lane_sum_q[SUM_P][a] <= LANE_SUM_W'(power[a][0]) + LANE_SUM_W'(power[a][1]);
+      lane_sum_q[NEAR_RE][a] <= LANE_SUM_W'(near_re[a][0]) + LANE_SUM_W'(near_re[a][1]);
+      lane_sum_q[NEAR_IM][a] <= LANE_SUM_W'(near_im[a][0]) + LANE_SUM_W'(near_im[a][1]);
+      lane_sum_q[FAR_RE][a]  <= LANE_SUM_W'(far_re[a][0]) + LANE_SUM_W'(far_re[a][1]);
+      lane_sum_q[FAR_IM][a]  <= LANE_SUM_W'(far_im[a][0]) + LANE_SUM_W'(far_im[a][1]);
     end
   end
 
   always_ff @(posedge clk) begin
+    logic signed [ANT_SUM_W-1:0] across;
     for (int unsigned i = 0; i < NUM_SUMS; i++) begin
-      logic signed [ANT_SUM_W-1:0] across;
       across = '0;
       for (int unsigned a = 0; a < NUM_ANT; a++) begin
         across = across + ANT_SUM_W'(lane_sum_q[i][a]);
@@ -88,40 +93,49 @@ module ck_chest_spread
     end
   end
 
-  // Accumulate over the pass in two halves
-  // As for the slope sum, the low half's carry joins the high half one cycle
-  // later, so no add is wider than 17 bits.
+  // Accumulate over the pass in 16-bit chunks
+  // Each chunk's carry joins the next chunk one cycle later. The terms are
+  // zero once the pass ends, so two cycles later every carry has settled
+  // and the chunks read as the sum.
   for (genvar i = 0; i < NUM_SUMS; i++) begin : g_acc
     logic signed [ACC_W-1:0] addend;
+    logic [CHUNK_W:0] chunk_q[NUM_CHUNKS];
+
     assign addend = ACC_W'(ant_sum_q[i]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        acc_low[i]  <= '0;
-        acc_high[i] <= '0;
+        for (int unsigned c = 0; c < NUM_CHUNKS; c++) begin
+          chunk_q[c] <= '0;
+        end
       end else if (clear) begin
-        acc_low[i]  <= '0;
-        acc_high[i] <= '0;
+        for (int unsigned c = 0; c < NUM_CHUNKS; c++) begin
+          chunk_q[c] <= '0;
+        end
       end else begin
-        acc_low[i] <= (HALF_ACC_W + 1)'(acc_low[i][HALF_ACC_W-1:0])
-            + (HALF_ACC_W + 1)'(addend[HALF_ACC_W-1:0]);
-        acc_high[i] <= acc_high[i] + addend[ACC_W-1:HALF_ACC_W]
-            + HALF_ACC_W'(acc_low[i][HALF_ACC_W]);
+        chunk_q[0] <= (CHUNK_W + 1)'(chunk_q[0][CHUNK_W-1:0])
+            + (CHUNK_W + 1)'(addend[CHUNK_W-1:0]);
+        for (int unsigned c = 1; c < NUM_CHUNKS; c++) begin
+          chunk_q[c] <= (CHUNK_W + 1)'(chunk_q[c][CHUNK_W-1:0])
+              + (CHUNK_W + 1)'(addend[c*CHUNK_W+:CHUNK_W])
+              + (CHUNK_W + 1)'(chunk_q[c-1][CHUNK_W]);
+        end
       end
     end
 
-    always_ff @(posedge clk) begin
-      total[i] <= $signed(
-          {acc_high[i] + HALF_ACC_W'(acc_low[i][HALF_ACC_W]), acc_low[i][HALF_ACC_W-1:0]}
-      );
+    for (genvar c = 0; c < NUM_CHUNKS; c++) begin : g_chunk
+      assign total[i][c*CHUNK_W+:CHUNK_W] = chunk_q[c][CHUNK_W-1:0];
     end
   end
 
-  // Find the shift that brings the power's top bit to bit 30
+  // Find the shift that fills both parts of the lag-1 sum
+  assign spread = (total[NEAR_RE][ACC_W-2:0] ^ {(ACC_W - 1) {total[NEAR_RE][ACC_W-1]}})
+      | (total[NEAR_IM][ACC_W-2:0] ^ {(ACC_W - 1) {total[NEAR_IM][ACC_W-1]}});
+
   always_comb begin
     shift = SHIFT_W'(ACC_W - 1);
     for (int unsigned i = 0; i < ACC_W - 1; i++) begin
-      if (total[SUM_P][i]) begin
+      if (spread[i]) begin
         shift = SHIFT_W'(ACC_W - 2 - i);
       end
     end
@@ -132,7 +146,7 @@ module ck_chest_spread
     total_q <= total;
   end
 
-  // Normalize the sums by the power's shift
+  // Normalize all four parts by that shift
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < NUM_SUMS; i++) begin
       wide_q[i] <= WIDE_W'(total_q[i]) <<< shift_q;
@@ -140,61 +154,80 @@ module ck_chest_spread
   end
 
   always_ff @(posedge clk) begin
-    corr_norm_q[0] <= clip_corr(wide_q[SUM_C_RE] >>> NORM_DROP);
-    corr_norm_q[1] <= clip_corr(wide_q[SUM_C_IM] >>> NORM_DROP);
-    power_norm_q   <= $signed({1'b0, wide_q[SUM_P][NORM_DROP+:POWER_NORM_W]});
+    for (int unsigned i = 0; i < NUM_SUMS; i++) begin
+      norm_q[i] <= clip_norm(wide_q[i] >>> NORM_DROP);
+    end
   end
 
-  // Square the correlation and scale the power by each threshold
+  // Square both normalized sums
   ck_chest_dot #(
       .NUM_TERMS(2),
-      .A_W      (CORR_NORM_W),
-      .B_W      (CORR_NORM_W),
+      .A_W      (NORM_W),
+      .B_W      (NORM_W),
       .SUM_W    (MAG_W)
-  ) u_magnitude (
+  ) u_near_mag (
       .clk(clk),
-      .a  ('{corr_norm_q[0], corr_norm_q[1]}),
-      .b  ('{corr_norm_q[0], corr_norm_q[1]}),
-      .sum(magnitude)
+      .a  ('{norm_q[NEAR_RE], norm_q[NEAR_IM]}),
+      .b  ('{norm_q[NEAR_RE], norm_q[NEAR_IM]}),
+      .sum(near_mag)
   );
 
+  ck_chest_dot #(
+      .NUM_TERMS(2),
+      .A_W      (NORM_W),
+      .B_W      (NORM_W),
+      .SUM_W    (MAG_W)
+  ) u_far_mag (
+      .clk(clk),
+      .a  ('{norm_q[FAR_RE], norm_q[FAR_IM]}),
+      .b  ('{norm_q[FAR_RE], norm_q[FAR_IM]}),
+      .sum(far_mag)
+  );
+
+  // Scale the lag-1 magnitude by each squared threshold
+  // The thresholds hold still for the whole packet, so their squares are
+  // ready long before the magnitudes.
+  assign near_top = $signed({1'b0, near_mag[TOP_DROP+:TOP_W]});
+
   for (genvar i = 0; i < SMOOTH_NUM_THR; i++) begin : g_threshold
-    logic signed [SMOOTH_THR_W:0] fraction;
+    logic signed [FRACTION_W-1:0] fraction;
+    logic signed [FRACTION_SQ_W-1:0] fraction_sq;
+    logic signed [2*SMOOTH_THR_W-TOP_DROP:0] fraction_top;
+
     assign fraction = $signed({1'b0, threshold[i]});
 
     ck_chest_dot #(
         .NUM_TERMS(1),
-        .A_W      (POWER_NORM_W + 1),
-        .B_W      (SMOOTH_THR_W + 1),
-        .SUM_W    (SCALED_W)
-    ) u_scale (
+        .A_W      (FRACTION_W),
+        .B_W      (FRACTION_W),
+        .SUM_W    (FRACTION_SQ_W)
+    ) u_fraction_sq (
         .clk(clk),
-        .a  ('{power_norm_q}),
+        .a  ('{fraction}),
         .b  ('{fraction}),
-        .sum(scaled[i])
+        .sum(fraction_sq)
     );
 
-    // Square the scaled power
-    assign limit_in[i] = $signed({1'b0, scaled[i][SMOOTH_THR_W+:POWER_NORM_W]});
+    assign fraction_top = $signed({1'b0, fraction_sq[TOP_DROP+:2*SMOOTH_THR_W-TOP_DROP]});
 
     ck_chest_dot #(
         .NUM_TERMS(1),
-        .A_W      (POWER_NORM_W + 1),
-        .B_W      (POWER_NORM_W + 1),
+        .A_W      (TOP_W + 1),
+        .B_W      (2 * SMOOTH_THR_W - TOP_DROP + 1),
         .SUM_W    (LIMIT_W)
     ) u_limit (
         .clk(clk),
-        .a  ('{limit_in[i]}),
-        .b  ('{limit_in[i]}),
+        .a  ('{near_top}),
+        .b  ('{fraction_top}),
         .sum(limit[i])
     );
   end
 
-  // Hold the magnitude until the limits are squared
+  // Hold the lag-2 magnitude until the limits are ready
   always_ff @(posedge clk) begin
-    magnitude_q[0] <= magnitude;
+    far_mag_q[0] <= far_mag;
     for (int unsigned d = 1; d < DOT_LATENCY; d++) begin
-      magnitude_q[d] <= magnitude_q[d-1];
+      far_mag_q[d] <= far_mag_q[d-1];
     end
   end
 
@@ -203,7 +236,7 @@ module ck_chest_spread
     logic [SMOOTH_SET_W-1:0] below;
     below = '0;
     for (int unsigned i = 0; i < SMOOTH_NUM_THR; i++) begin
-      if (magnitude_q[DOT_LATENCY-1] < MAG_W'(limit[i])) begin
+      if (LIMIT_W'(far_mag_q[DOT_LATENCY-1]) < limit[i]) begin
         below = below + SMOOTH_SET_W'(1);
       end
     end
@@ -222,15 +255,18 @@ module ck_chest_spread
 
   assign set_valid = valid_q[STAGE_SET];
 
-  // Clip a normalized correlation to its width
-  function automatic logic signed [CORR_NORM_W-1:0] clip_corr(
-      input logic signed [WIDE_W-1:0] value);
-    logic [WIDE_W-CORR_NORM_W:0] top;
-    top = value[WIDE_W-1:CORR_NORM_W-1];
+  // Clip a normalized sum to its width
+  function automatic logic signed [NORM_W-1:0] clip_norm(input logic signed [WIDE_W-1:0] value);
+    logic [WIDE_W-NORM_W:0] top;
+    top = value[WIDE_W-1:NORM_W-1];
     if (top == '0 || top == '1) begin
-      return $signed(value[CORR_NORM_W-1:0]);
+      return $signed(value[NORM_W-1:0]);
     end
-    return value[WIDE_W-1] ? CORR_MIN : CORR_MAX;
+    return value[WIDE_W-1] ? NORM_MIN : NORM_MAX;
+  endfunction
+
+  function automatic logic fits_norm(input logic signed [WIDE_W-1:0] value);
+    return clip_norm(value) == NORM_W'(value);
   endfunction
 
   // Parameter checks
@@ -238,9 +274,15 @@ module ck_chest_spread
     $error("ck_chest_spread: the set index cannot count every threshold");
   end
 
-  // The power is a sum of squares
-  assert property (@(posedge clk) disable iff (!rst_n) valid_q[STAGE_SHIFT] |-> total_q[SUM_P] >= 0)
-  else $error("ck_chest_spread: negative power");
+  if (LIMIT_W < MAG_W) begin : g_limit_check
+    $error("ck_chest_spread: the limit is narrower than the magnitude");
+  end
+
+  // The lag-1 sum always fits its normalized width
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q[STAGE_NORM-1] |-> fits_norm(wide_q[NEAR_RE] >>> NORM_DROP)
+      && fits_norm(wide_q[NEAR_IM] >>> NORM_DROP))
+  else $error("ck_chest_spread: lag-1 sum clipped");
 
   // One choice at a time
   assert property (@(posedge clk) disable iff (!rst_n) choose |-> valid_q == '0)

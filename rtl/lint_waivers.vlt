@@ -21,3 +21,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/ck_ofdm_rx.sv" -match "*'active_mask'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ck_ofdm_rx.sv" -match "*'det_trig_sidx'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ck_ofdm_rx.sv" -match "*'dec_p1'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ck_ofdm_rx.sv" -match "*'seq_packet'*"
+
+// The set choice keeps the top bits of each square and drops the rest
+lint_off -rule UNUSEDSIGNAL -file "*/ck_chest_spread.sv" -match "*'near_mag'*"
+lint_off -rule UNUSEDSIGNAL -file "*/ck_chest_spread.sv" -match "*'fraction_sq'*"

@@ -507,7 +507,7 @@ def compare_pilots(check, scenario, got_rows, expected, ls2_ready):
 def base_scenario(num_ant, seed):
     rng = np.random.default_rng(seed)
     settings = [{"cp_long": 0, "smooth_en": 1, "taps": chest.reset_taps(), "thr": list(chest.RESET_THRESHOLDS)},
-                {"cp_long": 1, "smooth_en": 0, "taps": default_taps(), "thr": [65400, 64000]}]
+                {"cp_long": 1, "smooth_en": 0, "taps": default_taps(), "thr": [65150, 64000]}]
     scenario = Scenario(num_ant, rng.integers(0, 4, FFT_N), pilot_table_with_collisions(), settings)
     return rng, scenario
 
@@ -524,15 +524,6 @@ def single_tap():
     taps = np.zeros((chest.SMOOTH_HALF + 1, chest.SMOOTH_HALF + 1), np.int64)
     taps[:, 0] = chest.TAP_ONE
     return taps
-
-
-def normalized_spread(spread):
-    """Normalized correlation parts and power of the set choice, from the spread sums."""
-    c_re, c_im, power = spread
-    shift = 31 if power == 0 else 30 - power.bit_length() + 1
-    limit = 1 << 17
-    clip = lambda v: max(-limit, min(limit - 1, v))
-    return clip((c_re << shift) >> 15), clip((c_im << shift) >> 15), (power << shift) >> 15
 
 
 def wrap_int(value, width):
@@ -746,21 +737,27 @@ async def threshold_tie_keeps_narrower_set(dut):
     directory = directory_of()
     num_ant = num_antennas(dut)
     rng, scenario = base_scenario(num_ant, 83)
-    # Real responses keep the correlation real, so its square is a perfect square
-    responses = [channel([-6, 0, 6], [0.2, 0.8, 0.2]) for _ in range(num_ant)]
-    add_packet(scenario, rng, 0, responses, 7000.0, 0.0, 0.0, 1, 20)
-    ls1, ls2 = scenario.symbols[0], scenario.symbols[1]
-    probe = Estimate(scenario, scenario.settings[0], ls1, ls2)
-    c_re, c_im, power = normalized_spread(probe.result.spread_sum)
-    check = Checker("threshold_tie_keeps_narrower_set")
-    check.expect(c_im == 0 and 0 < c_re < power, f"normalized spread {c_re}, {c_im}, {power} unusable")
-    at = -(-(c_re << 16) // power)
-    past = -(-((c_re + 1) << 16) // power)
-    scenario.settings[0]["thr"] = [at, past]
-    log(f"normalized correlation {c_re}, power {power}, thresholds {at} (tie) and {past}")
+    add_packet(scenario, rng, 0, [np.zeros(FFT_N, complex)] * num_ant, 0.0, 0.0, 0.0, 1, 20)
+
+    # Two bins side by side make the lag-1 sum 2^16 per antenna, two bins two
+    # apart make the lag-2 sum 200 * 256, so the coherence is 200 / 256 and a
+    # threshold of 256 * 200 meets it exactly
+    raw = {-100: 256, -99: 256, 50: 200, 52: 256}
+    for symbol, sign in ((scenario.symbols[0], 1), (scenario.symbols[1], -1)):
+        for k, value in raw.items():
+            n = k % FFT_N
+            code = int(scenario.long_qpsk[n])
+            for a in range(num_ant):
+                symbol.y_re[a][n] = sign * value * (1 - 2 * (code & 1))
+                symbol.y_im[a][n] = sign * value * (1 - 2 * ((code >> 1) & 1))
+    scenario.settings[0]["thr"] = [256 * 200, 256 * 201]
     await run_stream(dut, directory, scenario)
 
+    check = Checker("threshold_tie_keeps_narrower_set")
     sym_rows = check_bin_store(check, directory, scenario)
     models = check_chest(check, directory, scenario, sym_rows)
+    spread = tuple(int(v) for v in models[0].result.spread_sum)
+    log(f"spread sums {spread}, set {models[0].smooth_set}")
+    check.expect(spread == (num_ant << 16, 0, num_ant * 200 * 256, 0), f"spread sums {spread}")
     check.expect(models[0].smooth_set == 1, f"model chose set {models[0].smooth_set} at a tie")
     check.finish()
