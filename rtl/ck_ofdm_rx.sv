@@ -605,6 +605,8 @@ module ck_ofdm_rx
     status.block_exp = sym_exp;
     status.slip_early = slip_ack && !slip_ack_req.late;
     status.slip_late = slip_ack && slip_ack_req.late;
+    status.smooth_valid = chest_done;
+    status.smooth_set = chest_set;
     status.seq_state = seq_state;
   end
 

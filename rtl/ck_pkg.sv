@@ -260,6 +260,8 @@ package ck_pkg;
     logic [EXP_W-1:0]           block_exp;
     logic                       slip_early;
     logic                       slip_late;
+    logic                       smooth_valid;
+    logic [SMOOTH_SET_W-1:0]    smooth_set;
     logic [2:0]                 seq_state;
   } ck_status_t;
 

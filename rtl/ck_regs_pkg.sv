@@ -20,7 +20,9 @@ package ck_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_TRACK = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_EQ = 12'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_SMOOTH = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SMOOTH_THR = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] ADDR_SMOOTH_TAP = 12'h180;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SMOOTH_SET_TAP = 12'h800;
   localparam logic [APB_ADDR_W-1:0] ADDR_DET0 = 12'h0C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_DET1 = 12'h0C4;
 
@@ -33,6 +35,7 @@ package ck_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_RES_EXP = 12'h114;
   localparam logic [APB_ADDR_W-1:0] ADDR_RES_SLIPS = 12'h118;
   localparam logic [APB_ADDR_W-1:0] ADDR_RES_FAIL = 12'h11C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RES_SMOOTH = 12'h120;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_CLEAR = 12'h13C;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_BASE = 12'h140;
 
@@ -48,10 +51,12 @@ package ck_regs_pkg;
   localparam int unsigned LONG_WORDS = FFT_N / CODES_PER_WORD;
   localparam int unsigned QPSK_PER_WORD = 16;
   localparam int unsigned QPSK_WORDS = FFT_N / QPSK_PER_WORD;
-  localparam int unsigned SMOOTH_SETS = SMOOTH_HALF + 1;
+  localparam int unsigned SMOOTH_WINDOWS = SMOOTH_HALF + 1;
   localparam int unsigned TAP_NUMBER_W = 4;
-  localparam int unsigned TAP_SET_W = 4;
-  localparam int unsigned TAP_INDEX_W = TAP_SET_W + TAP_NUMBER_W;
+  localparam int unsigned TAP_WINDOW_W = 4;
+  localparam int unsigned TAP_INDEX_W = TAP_WINDOW_W + TAP_NUMBER_W;
+  localparam int unsigned SET_TAP_WORDS = (SMOOTH_SETS - 1) * SMOOTH_WINDOWS * SMOOTH_WINDOWS;
+  localparam int unsigned SET_TAP_INDEX_W = $clog2(SET_TAP_WORDS);
 
   // Table address ends, one past the last word
   localparam logic [APB_ADDR_W-1:0] ADDR_SHORT_END = ADDR_SHORT_BASE + APB_ADDR_W'(SHORT_WORDS * 4);
@@ -59,7 +64,9 @@ package ck_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_QPSK_END = ADDR_QPSK_BASE + APB_ADDR_W'(QPSK_WORDS * 4);
   localparam logic [APB_ADDR_W-1:0] ADDR_PILOT_END = ADDR_PILOT_BASE + APB_ADDR_W'(NUM_PILOTS * 4);
   localparam logic [APB_ADDR_W-1:0] ADDR_SMOOTH_TAP_END =
-      ADDR_SMOOTH_TAP + APB_ADDR_W'(SMOOTH_SETS << (TAP_NUMBER_W + 2));
+      ADDR_SMOOTH_TAP + APB_ADDR_W'(SMOOTH_WINDOWS << (TAP_NUMBER_W + 2));
+  localparam logic [APB_ADDR_W-1:0] ADDR_SMOOTH_SET_TAP_END =
+      ADDR_SMOOTH_SET_TAP + APB_ADDR_W'(SET_TAP_WORDS * 4);
 
   // Sticky status bits, bit 0 last
   typedef struct packed {
@@ -107,6 +114,7 @@ package ck_regs_pkg;
     logic [EXP_W-1:0]          block_exp;
     logic [SLIP_COUNT_W-1:0]   slips_early;
     logic [SLIP_COUNT_W-1:0]   slips_late;
+    logic [SMOOTH_SET_W-1:0]   smooth_set;
   } ck_reg_results_t;
 
   // One register write, already checked against the map

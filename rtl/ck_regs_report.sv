@@ -54,7 +54,8 @@ module ck_regs_report
   always_comb begin
     unique case (address)
       ADDR_ID, ADDR_STATE, ADDR_IRQ_PENDING, ADDR_RES_COARSE, ADDR_RES_RESIDUAL, ADDR_RES_THETA1,
-      ADDR_RES_THETA2, ADDR_RES_ESTIMATE, ADDR_RES_EXP, ADDR_RES_SLIPS, ADDR_RES_FAIL: begin
+      ADDR_RES_THETA2, ADDR_RES_ESTIMATE, ADDR_RES_EXP, ADDR_RES_SLIPS, ADDR_RES_FAIL,
+      ADDR_RES_SMOOTH: begin
         mapped = 1'b1;
         read_only = 1'b1;
       end
@@ -165,6 +166,9 @@ module ck_regs_report
       if (status.exp_valid) begin
         results_q.block_exp <= status.block_exp;
       end
+      if (status.smooth_valid) begin
+        results_q.smooth_set <= status.smooth_set;
+      end
     end
   end
 
@@ -191,6 +195,7 @@ module ck_regs_report
       ADDR_RES_EXP: read_data = APB_DATA_W'(results_q.block_exp);
       ADDR_RES_SLIPS: read_data = APB_DATA_W'({results_q.slips_early, results_q.slips_late});
       ADDR_RES_FAIL: read_data = APB_DATA_W'(results_q.fail_code);
+      ADDR_RES_SMOOTH: read_data = APB_DATA_W'(results_q.smooth_set);
       default: begin
         if (is_counter) begin
           read_data = counter_read[counter_index];

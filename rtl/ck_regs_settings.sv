@@ -32,18 +32,43 @@ module ck_regs_settings
   localparam logic [9:0] RESET_SEARCH_LEN = 10'd480;
   localparam logic [7:0] RESET_OUT_SCALE = 8'd45;
   localparam logic [7:0] RESET_WEIGHT_SCALE = 8'd16;
+  localparam logic [SMOOTH_NUM_THR-1:0][SMOOTH_THR_W-1:0] RESET_SMOOTH_THR = '{16'd64555, 16'd65076};
 
-  // Low-pass smoothing windows, one set per half-width, each summing to 1024
-  localparam ck_smooth_set_t [SMOOTH_HALF:0] RESET_SMOOTH_TAPS = '{
-      '{-12'sd64, -12'sd19, 12'sd21, 12'sd56, 12'sd85, 12'sd107, 12'sd124, 12'sd134, 12'sd136},
-      '{12'sd0, -12'sd68, -12'sd11, 12'sd38, 12'sd79, 12'sd112, 12'sd135, 12'sd149, 12'sd156},
-      '{12'sd0, 12'sd0, -12'sd68, 12'sd4, 12'sd64, 12'sd112, 12'sd146, 12'sd167, 12'sd174},
-      '{12'sd0, 12'sd0, 12'sd0, -12'sd60, 12'sd31, 12'sd103, 12'sd155, 12'sd186, 12'sd194},
-      '{12'sd0, 12'sd0, 12'sd0, 12'sd0, -12'sd27, 12'sd78, 12'sd154, 12'sd200, 12'sd214},
-      '{12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd56, 12'sd146, 12'sd201, 12'sd218},
-      '{12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd178, 12'sd218, 12'sd232},
-      '{12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd340, 12'sd344},
-      '{12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd0, 12'sd1024}
+  // Low-pass smoothing windows, one per half-width in each set, each summing to 1024
+  localparam ck_smooth_set_t [SMOOTH_SETS-1:0] RESET_SMOOTH_TAPS = '{
+      '{
+          '{12'sd48, -12'sd35, -12'sd63, -12'sd41, 12'sd17, 12'sd92, 12'sd163, 12'sd214, 12'sd234},
+          '{12'sd0, 12'sd43, -12'sd54, -12'sd65, -12'sd12, 12'sd75, 12'sd165, 12'sd231, 12'sd258},
+          '{12'sd8, -12'sd8, 12'sd16, -12'sd63, -12'sd36, 12'sd54, 12'sd161, 12'sd243, 12'sd274},
+          '{12'sd25, -12'sd42, 12'sd19, -12'sd41, -12'sd34, 12'sd49, 12'sd157, 12'sd243, 12'sd274},
+          '{12'sd33, -12'sd39, -12'sd30, 12'sd40, -12'sd86, 12'sd40, 12'sd163, 12'sd251, 12'sd284},
+          '{12'sd35, -12'sd26, -12'sd46, -12'sd15, 12'sd62, -12'sd85, 12'sd139, 12'sd285, 12'sd336},
+          '{12'sd51, -12'sd14, -12'sd68, -12'sd68, 12'sd4, 12'sd135, 12'sd9, 12'sd290, 12'sd386},
+          '{12'sd26, 12'sd11, -12'sd32, -12'sd60, -12'sd43, 12'sd28, 12'sd142, 12'sd301, 12'sd350},
+          '{-12'sd41, 12'sd56, 12'sd58, -12'sd6, -12'sd83, -12'sd104, 12'sd2, 12'sd302, 12'sd840}
+      },
+      '{
+          '{12'sd38, -12'sd43, -12'sd57, -12'sd25, 12'sd34, 12'sd100, 12'sd159, 12'sd199, 12'sd214},
+          '{12'sd0, 12'sd20, -12'sd51, -12'sd43, 12'sd13, 12'sd88, 12'sd160, 12'sd210, 12'sd230},
+          '{12'sd4, -12'sd5, -12'sd24, -12'sd39, 12'sd8, 12'sd83, 12'sd158, 12'sd211, 12'sd231},
+          '{12'sd11, -12'sd22, 12'sd12, -12'sd69, 12'sd0, 12'sd85, 12'sd162, 12'sd216, 12'sd235},
+          '{12'sd20, -12'sd30, -12'sd19, 12'sd33, -12'sd89, 12'sd56, 12'sd169, 12'sd241, 12'sd266},
+          '{12'sd43, -12'sd43, -12'sd55, -12'sd7, 12'sd80, -12'sd80, 12'sd143, 12'sd278, 12'sd324},
+          '{12'sd86, -12'sd60, -12'sd107, -12'sd65, 12'sd40, 12'sd178, 12'sd32, 12'sd270, 12'sd348},
+          '{12'sd46, -12'sd18, -12'sd54, -12'sd55, -12'sd19, 12'sd49, 12'sd139, 12'sd306, 12'sd324},
+          '{-12'sd43, 12'sd65, 12'sd56, -12'sd16, -12'sd91, -12'sd105, 12'sd6, 12'sd304, 12'sd848}
+      },
+      '{
+          '{-12'sd64, -12'sd21, 12'sd19, 12'sd54, 12'sd84, 12'sd108, 12'sd126, 12'sd136, 12'sd140},
+          '{12'sd0, -12'sd71, -12'sd14, 12'sd37, 12'sd79, 12'sd113, 12'sd137, 12'sd152, 12'sd158},
+          '{-12'sd28, 12'sd31, -12'sd76, 12'sd0, 12'sd63, 12'sd113, 12'sd149, 12'sd171, 12'sd181},
+          '{-12'sd53, 12'sd5, 12'sd62, -12'sd70, 12'sd26, 12'sd102, 12'sd157, 12'sd190, 12'sd200},
+          '{-12'sd69, -12'sd21, 12'sd35, 12'sd93, -12'sd35, 12'sd73, 12'sd151, 12'sd198, 12'sd212},
+          '{-12'sd62, -12'sd37, 12'sd4, 12'sd54, 12'sd108, 12'sd55, 12'sd137, 12'sd186, 12'sd201},
+          '{-12'sd22, -12'sd30, -12'sd19, 12'sd8, 12'sd45, 12'sd88, 12'sd177, 12'sd198, 12'sd204},
+          '{12'sd28, -12'sd17, -12'sd38, -12'sd35, -12'sd9, 12'sd39, 12'sd109, 12'sd319, 12'sd309},
+          '{12'sd118, -12'sd13, -12'sd94, -12'sd122, -12'sd91, 12'sd2, 12'sd159, 12'sd385, 12'sd680}
+      }
   };
 
   localparam ck_ctx_t RESET_CTX = '{
@@ -59,7 +84,7 @@ module ck_regs_settings
           tol: RESET_TOL,
           ls2_peak_frac: RESET_LS2_PEAK_FRAC
       },
-      chest: '{smooth_en: 1'b1, smooth_taps: RESET_SMOOTH_TAPS},
+      chest: '{smooth_en: 1'b1, smooth_thr: RESET_SMOOTH_THR, smooth_taps: RESET_SMOOTH_TAPS},
       track: '{
           phase_gain: 4'd1,
           freq_gain: 4'd3,
@@ -81,11 +106,13 @@ module ck_regs_settings
   logic [APB_DATA_W-1:0] write_data;
   logic [APB_DATA_W/8-1:0] write_strobe;
   logic [TAP_INDEX_W-1:0] tap_offset;
-  logic [TAP_SET_W-1:0] tap_set;
+  logic [TAP_WINDOW_W-1:0] tap_window;
   logic [TAP_NUMBER_W-1:0] tap_number;
   logic is_smooth_tap;
-  logic tap_writable;
   logic [SMOOTH_TAP_W-1:0] tap_read;
+  logic [SET_TAP_INDEX_W-1:0] set_tap_index;
+  logic is_set_tap;
+  logic [SMOOTH_TAP_W-1:0] set_tap_read;
   logic staged_ok;
   logic commit_request;
   logic enable_request;
@@ -159,23 +186,27 @@ module ck_regs_settings
   assign write_data = register_write.data;
   assign write_strobe = register_write.strobe;
 
-  // Locate a smoothing tap
+  // Locate a smoothing tap of set 0
   assign tap_offset = TAP_INDEX_W'(address[APB_ADDR_W-1:2] - ADDR_SMOOTH_TAP[APB_ADDR_W-1:2]);
-  assign tap_set = tap_offset[TAP_INDEX_W-1:TAP_NUMBER_W];
+  assign tap_window = tap_offset[TAP_INDEX_W-1:TAP_NUMBER_W];
   assign tap_number = tap_offset[TAP_NUMBER_W-1:0];
-  assign tap_writable = tap_number <= tap_set;
   assign is_smooth_tap = address >= ADDR_SMOOTH_TAP && address < ADDR_SMOOTH_TAP_END &&
       tap_number <= TAP_NUMBER_W'(SMOOTH_HALF);
+
+  // Locate a smoothing tap of the later sets, which follow each other without gaps
+  assign set_tap_index = SET_TAP_INDEX_W'(
+      address[APB_ADDR_W-1:2] - ADDR_SMOOTH_SET_TAP[APB_ADDR_W-1:2]);
+  assign is_set_tap = address >= ADDR_SMOOTH_SET_TAP && address < ADDR_SMOOTH_SET_TAP_END;
 
   // Decode the address
   always_comb begin
     unique case (address)
       ADDR_CTRL, ADDR_COMMIT, ADDR_PKT, ADDR_FFT, ADDR_TIMING0, ADDR_TIMING1, ADDR_TRACK, ADDR_EQ,
-      ADDR_SMOOTH, ADDR_DET0, ADDR_DET1: begin
+      ADDR_SMOOTH, ADDR_SMOOTH_THR, ADDR_DET0, ADDR_DET1: begin
         mapped = 1'b1;
       end
       default: begin
-        mapped = is_smooth_tap;
+        mapped = is_smooth_tap || is_set_tap;
       end
     endcase
   end
@@ -277,6 +308,11 @@ module ck_regs_settings
             value = merge(APB_DATA_W'(staged_q.chest.smooth_en), write_data, write_strobe);
             staged_q.chest.smooth_en <= value[0];
           end
+          ADDR_SMOOTH_THR: begin
+            logic [APB_DATA_W-1:0] value;
+            value = merge(APB_DATA_W'(staged_q.chest.smooth_thr), write_data, write_strobe);
+            staged_q.chest.smooth_thr <= value[SMOOTH_NUM_THR*SMOOTH_THR_W-1:0];
+          end
           ADDR_DET0: begin
             logic [APB_DATA_W-1:0] value;
             value = merge(det0_word(det_q), write_data, write_strobe);
@@ -291,13 +327,25 @@ module ck_regs_settings
             det_q.fall_timeout <= value[27:16];
           end
           default: begin
-            if (is_smooth_tap && tap_writable) begin
-              logic [APB_DATA_W-1:0] value;
+            logic [APB_DATA_W-1:0] value;
+            if (is_smooth_tap) begin
               value = merge(APB_DATA_W'(tap_read), write_data, write_strobe);
-              for (int set = 0; set < SMOOTH_SETS; set++) begin
-                for (int tap = 0; tap <= set; tap++) begin
-                  if (tap_set == TAP_SET_W'(set) && tap_number == TAP_NUMBER_W'(tap)) begin
-                    staged_q.chest.smooth_taps[set][tap] <= value[SMOOTH_TAP_W-1:0];
+              for (int window = 0; window < SMOOTH_WINDOWS; window++) begin
+                for (int tap = 0; tap < SMOOTH_WINDOWS; tap++) begin
+                  if (tap_window == TAP_WINDOW_W'(window) && tap_number == TAP_NUMBER_W'(tap)) begin
+                    staged_q.chest.smooth_taps[0][window][tap] <= value[SMOOTH_TAP_W-1:0];
+                  end
+                end
+              end
+            end
+            if (is_set_tap) begin
+              value = merge(APB_DATA_W'(set_tap_read), write_data, write_strobe);
+              for (int set = 1; set < SMOOTH_SETS; set++) begin
+                for (int window = 0; window < SMOOTH_WINDOWS; window++) begin
+                  for (int tap = 0; tap < SMOOTH_WINDOWS; tap++) begin
+                    if (set_tap_index == set_tap_word(set, window, tap)) begin
+                      staged_q.chest.smooth_taps[set][window][tap] <= value[SMOOTH_TAP_W-1:0];
+                    end
                   end
                 end
               end
@@ -311,14 +359,33 @@ module ck_regs_settings
   // Pick the addressed smoothing tap
   always_comb begin
     tap_read = '0;
-    for (int set = 0; set < SMOOTH_SETS; set++) begin
-      for (int tap = 0; tap <= set; tap++) begin
-        if (tap_set == TAP_SET_W'(set) && tap_number == TAP_NUMBER_W'(tap)) begin
-          tap_read = staged_q.chest.smooth_taps[set][tap];
+    for (int window = 0; window < SMOOTH_WINDOWS; window++) begin
+      for (int tap = 0; tap < SMOOTH_WINDOWS; tap++) begin
+        if (tap_window == TAP_WINDOW_W'(window) && tap_number == TAP_NUMBER_W'(tap)) begin
+          tap_read = staged_q.chest.smooth_taps[0][window][tap];
         end
       end
     end
   end
+
+  always_comb begin
+    set_tap_read = '0;
+    for (int set = 1; set < SMOOTH_SETS; set++) begin
+      for (int window = 0; window < SMOOTH_WINDOWS; window++) begin
+        for (int tap = 0; tap < SMOOTH_WINDOWS; tap++) begin
+          if (set_tap_index == set_tap_word(set, window, tap)) begin
+            set_tap_read = staged_q.chest.smooth_taps[set][window][tap];
+          end
+        end
+      end
+    end
+  end
+
+  // Word of a later set's tap, counted from the first word of set 1
+  function automatic logic [SET_TAP_INDEX_W-1:0] set_tap_word(input int set, input int window,
+                                                             input int tap);
+    return SET_TAP_INDEX_W'(((set - 1) * SMOOTH_WINDOWS + window) * SMOOTH_WINDOWS + tap);
+  endfunction
 
   // Select read data
   always_comb begin
@@ -332,11 +399,14 @@ module ck_regs_settings
       ADDR_TRACK: read_data = track_word(staged_q.track);
       ADDR_EQ: read_data = eq_word(staged_q.eq);
       ADDR_SMOOTH: read_data = APB_DATA_W'(staged_q.chest.smooth_en);
+      ADDR_SMOOTH_THR: read_data = APB_DATA_W'(staged_q.chest.smooth_thr);
       ADDR_DET0: read_data = det0_word(det_q);
       ADDR_DET1: read_data = det1_word(det_q);
       default: begin
         if (is_smooth_tap) begin
           read_data = APB_DATA_W'(tap_read);
+        end else if (is_set_tap) begin
+          read_data = APB_DATA_W'(set_tap_read);
         end
       end
     endcase

@@ -73,6 +73,8 @@ module ck_regs_tb
     status.theta2 = result_value + 16'd1;
     status.estimate = result_value + 16'd2;
     status.fail_code = result_value[1:0];
+    status.smooth_valid = result_valid;
+    status.smooth_set = result_value[4+:SMOOTH_SET_W];
   end
 
   assign pready = apb_rsp.pready;

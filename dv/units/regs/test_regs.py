@@ -12,6 +12,7 @@ from regmap import RegisterMap
 REGS = RegisterMap()
 NUM_ANT = 1
 TAP_SETS = REGS.SMOOTH_HALF + 1
+SMOOTH_SETS = REGS.SMOOTH_SETS
 
 
 class Apb:
@@ -114,6 +115,9 @@ async def reset_values(dut):
         | 1 << REGS.TRACK_SLOPE_GAIN_SHIFT | 4 << REGS.TRACK_RATE_GAIN_SHIFT | REGS.TRACK_NCO_EN | REGS.TRACK_SLIP_EN,
         REGS.REG_EQ: 45 | 16 << REGS.EQ_WEIGHT_SCALE_SHIFT,
         REGS.REG_SMOOTH: REGS.SMOOTH_EN,
+        REGS.REG_SMOOTH_THR: chest.RESET_THRESHOLDS[0] << REGS.SMOOTH_THR1_SHIFT
+        | chest.RESET_THRESHOLDS[1] << REGS.SMOOTH_THR2_SHIFT,
+        REGS.REG_RES_SMOOTH: 0,
         REGS.REG_DET0: 128 | 32 << REGS.DET0_PLATEAU_HOLD_SHIFT | 20 << REGS.DET0_CONFIRM_FRAC_SHIFT,
         REGS.REG_DET1: 512 | 1152 << REGS.DET1_FALL_TIMEOUT_SHIFT,
         REGS.REG_RES_COARSE: 0,
@@ -124,7 +128,10 @@ async def reset_values(dut):
     reset_taps = chest.reset_taps()
     for half in range(TAP_SETS):
         for tap in range(TAP_SETS):
-            expected[REGS.REG_SMOOTH_TAP(half, tap)] = int(reset_taps[half, tap]) & REGS.SMOOTH_TAP_MASK
+            expected[REGS.REG_SMOOTH_TAP(half, tap)] = int(reset_taps[0, half, tap]) & REGS.SMOOTH_TAP_MASK
+            for smooth_set in range(1, SMOOTH_SETS):
+                expected[REGS.REG_SMOOTH_SET_TAP(smooth_set, half, tap)] = \
+                    int(reset_taps[smooth_set, half, tap]) & REGS.SMOOTH_TAP_MASK
     for counter in (0, 1, 2, 3, 4, 5, 8, 9, 10, 11):
         expected[REGS.REG_CNT(counter)] = 0
     for address, value in expected.items():
@@ -142,14 +149,15 @@ async def unmapped_and_read_only(dut):
     apb = await start(dut)
     unused_tap_words = [REGS.REG_SMOOTH_TAP(h, TAP_SETS) for h in (0, 8)] + [REGS.REG_SMOOTH_TAP(8, 15) + 4]
     old_tap_words = [0x040, 0x060, 0x0A0]
-    for address in [0x01C, 0x03C, 0x0A4, 0x0C8, 0x120, 0x158, 0x15C, 0x170, 0x17C, 0x420, 0x680, 0x740, 0xFFC,
-                    0x022, 0x182] + unused_tap_words + old_tap_words:
+    past_set_taps = [REGS.REG_SMOOTH_SET_TAP(SMOOTH_SETS - 1, TAP_SETS - 1, TAP_SETS - 1) + 4, 0x7FC, 0xBFC]
+    for address in [0x01C, 0x040, 0x0A4, 0x0C8, 0x124, 0x158, 0x15C, 0x170, 0x17C, 0x420, 0x680, 0x740, 0xFFC,
+                    0x022, 0x182, 0x802] + unused_tap_words + old_tap_words + past_set_taps:
         data, error = await apb.read(address)
         assert error == 1 and data == 0, f"read of unmapped {address:#x}"
         assert await apb.write(address, 0xFFFFFFFF) == 1, f"write of unmapped {address:#x}"
     before, _ = await apb.read(REGS.REG_ID)
     for address in (REGS.REG_ID, REGS.REG_STATE, REGS.REG_IRQ_PENDING, REGS.REG_RES_COARSE,
-                    REGS.REG_RES_FAIL, REGS.REG_CNT(0), REGS.REG_CNT(REGS.CNT_SAT(0))):
+                    REGS.REG_RES_FAIL, REGS.REG_RES_SMOOTH, REGS.REG_CNT(0), REGS.REG_CNT(REGS.CNT_SAT(0))):
         assert await apb.write(address, 0x12345678) == 1, f"write of read-only {address:#x} accepted"
     after, _ = await apb.read(REGS.REG_ID)
     assert before == after
@@ -352,9 +360,10 @@ async def results_latch(dut):
     dut.result_valid.value = 0
     dut.events.value = 0
     dut.result_value.value = 0x5555
+    # The testbench reports bits 5:4 of the value as the smoothing set
     for address, value in ((REGS.REG_RES_COARSE, 0x1234), (REGS.REG_RES_THETA1, 0x1234),
                            (REGS.REG_RES_THETA2, 0x1235), (REGS.REG_RES_ESTIMATE, 0x1236),
-                           (REGS.REG_RES_FAIL, 0)):
+                           (REGS.REG_RES_FAIL, 0), (REGS.REG_RES_SMOOTH, (0x1234 >> 4) & REGS.RES_SMOOTH_SET_MASK)):
         data, _ = await apb.read(address)
         assert data == value, f"{address:#x} reads {data:#x}"
 
@@ -404,6 +413,9 @@ async def random_readback(dut):
         REGS.REG_DET0: 0xFFFFFF,
         REGS.REG_DET1: REGS.DET1_ACC_LEN_MASK | REGS.DET1_FALL_TIMEOUT_MASK,
         REGS.REG_SMOOTH_TAP(2, 1): REGS.SMOOTH_TAP_MASK,
+        REGS.REG_SMOOTH_TAP(2, 7): REGS.SMOOTH_TAP_MASK,
+        REGS.REG_SMOOTH_THR: REGS.SMOOTH_THR1_MASK | REGS.SMOOTH_THR2_MASK,
+        REGS.REG_SMOOTH_SET_TAP(2, 5, 7): REGS.SMOOTH_TAP_MASK,
         REGS.REG_IRQ_EN: REGS.STATUS_ALL,
     }
     for _ in range(60):
@@ -414,42 +426,62 @@ async def random_readback(dut):
         assert data == value & masks[address], f"{address:#x}: wrote {value:#x}, read {data:#x}"
 
 
+SET_BITS = TAP_SETS * TAP_SETS * 12
+
+
 def committed_taps(dut):
-    """Tap set h, tap j of the committed settings, as signed integers."""
+    """Tap j of window h of every set in the committed settings, as signed integers."""
     value = int(dut.chest_par.value)
-    taps = [[0] * TAP_SETS for _ in range(TAP_SETS)]
-    for h in range(TAP_SETS):
-        for j in range(TAP_SETS):
-            bits = (value >> ((h * TAP_SETS + j) * 12)) & 0xFFF
-            taps[h][j] = bits - 4096 if bits & 0x800 else bits
+    taps = [[[0] * TAP_SETS for _ in range(TAP_SETS)] for _ in range(SMOOTH_SETS)]
+    for s in range(SMOOTH_SETS):
+        for h in range(TAP_SETS):
+            for j in range(TAP_SETS):
+                bits = (value >> (s * SET_BITS + (h * TAP_SETS + j) * 12)) & 0xFFF
+                taps[s][h][j] = bits - 4096 if bits & 0x800 else bits
     return taps
+
+
+def committed_thresholds(dut):
+    value = int(dut.chest_par.value) >> (SMOOTH_SETS * SET_BITS)
+    return [(value >> (16 * i)) & 0xFFFF for i in range(SMOOTH_SETS - 1)]
+
+
+def tap_address(s, h, j):
+    return REGS.REG_SMOOTH_TAP(h, j) if s == 0 else REGS.REG_SMOOTH_SET_TAP(s, h, j)
 
 
 @cocotb.test()
 async def smoothing_tap_map(dut):
-    """Every tap word lands in its own set and tap; the words past a set's half-width read zero."""
+    """Every tap word of every set lands in its own set, window and tap, and the thresholds in theirs."""
     apb = await start(dut)
     rng = random.Random(8)
-    written = [[0] * TAP_SETS for _ in range(TAP_SETS)]
-    for h in range(TAP_SETS):
-        for j in range(TAP_SETS):
-            value = rng.randrange(-2048, 2048)
-            error = await apb.write(REGS.REG_SMOOTH_TAP(h, j), value & 0xFFFFFFFF)
-            assert error == 0, f"tap {h},{j} write gave pslverr"
-            if j <= h:
-                written[h][j] = value
-    for h in range(TAP_SETS):
-        for j in range(TAP_SETS):
-            data, error = await apb.read(REGS.REG_SMOOTH_TAP(h, j))
-            assert error == 0
-            assert data == written[h][j] & REGS.SMOOTH_TAP_MASK, f"tap {h},{j} reads {data:#x}"
-    dut._log.info("every tap word reads back, reserved words read zero")
+    written = [[[0] * TAP_SETS for _ in range(TAP_SETS)] for _ in range(SMOOTH_SETS)]
+    for s in range(SMOOTH_SETS):
+        for h in range(TAP_SETS):
+            for j in range(TAP_SETS):
+                value = rng.randrange(-2048, 2048)
+                error = await apb.write(tap_address(s, h, j), value & 0xFFFFFFFF)
+                assert error == 0, f"set {s} tap {h},{j} write gave pslverr"
+                written[s][h][j] = value
+        dut._log.info(f"set {s}: {TAP_SETS * TAP_SETS} tap words written")
+    for s in range(SMOOTH_SETS):
+        for h in range(TAP_SETS):
+            for j in range(TAP_SETS):
+                data, error = await apb.read(tap_address(s, h, j))
+                assert error == 0
+                assert data == written[s][h][j] & REGS.SMOOTH_TAP_MASK, f"set {s} tap {h},{j} reads {data:#x}"
+    dut._log.info("every tap word of every set reads back")
+    thresholds = [0x1357, 0xFEDC]
+    assert await apb.write(REGS.REG_SMOOTH_THR, thresholds[0] << REGS.SMOOTH_THR1_SHIFT
+                           | thresholds[1] << REGS.SMOOTH_THR2_SHIFT) == 0
 
     # Commit and compare the settings the estimator receives
-    assert committed_taps(dut) == [[int(v) for v in row] for row in chest.reset_taps()]
+    assert committed_taps(dut) == [[[int(v) for v in row] for row in window] for window in chest.reset_taps()]
+    assert committed_thresholds(dut) == list(chest.RESET_THRESHOLDS)
     assert await apb.write(REGS.REG_COMMIT, REGS.COMMIT_COMMIT) == 0
     await ClockCycles(dut.clk, 1)
     status, _ = await apb.read(REGS.REG_STATUS)
     assert not status & REGS.STATUS_CFG_ERR
     assert committed_taps(dut) == written, "committed taps differ from the words written"
-    dut._log.info("committed tap sets match the words written")
+    assert committed_thresholds(dut) == thresholds, "committed thresholds differ from the word written"
+    dut._log.info("committed tap sets and thresholds match the words written")
