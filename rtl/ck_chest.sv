@@ -383,9 +383,11 @@ module ck_chest
             coef_next[e][j] = TAP_ONE;
           end
         end else begin
-          for (int unsigned h = 0; h <= SMOOTH_HALF; h++) begin
-            if (32'(info_q[STAGE_COEF-1].half[e]) == h) begin
-              coef_next[e][j] = $signed(ctx.chest.smooth_taps[smooth_set][h][j]);
+          for (int unsigned s = 0; s < SMOOTH_SETS; s++) begin
+            for (int unsigned h = 0; h <= SMOOTH_HALF; h++) begin
+              if (32'(smooth_set) == s && 32'(info_q[STAGE_COEF-1].half[e]) == h) begin
+                coef_next[e][j] = $signed(ctx.chest.smooth_taps[s][h][j]);
+              end
             end
           end
         end
@@ -728,6 +730,10 @@ module ck_chest
   assert property (@(posedge clk) disable iff (!rst_n)
       ram_rd_en && ram_wr_en |-> ram_rd_addr != ram_wr_addr)
   else $error("ck_chest: channel word read while it is written");
+
+  // Only the sets that exist are chosen
+  assert property (@(posedge clk) disable iff (!rst_n) set_valid |-> 32'(set_next) < SMOOTH_SETS)
+  else $error("ck_chest: smoothing set out of range");
 
   // The set is chosen before the LS2 pass smooths
   assert property (@(posedge clk) disable iff (!rst_n) start_ls2 |-> set_known)
