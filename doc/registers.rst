@@ -105,7 +105,7 @@ Map
    * - 0x03C
      - ``SMOOTH_THR``
      - RW
-     - Staged. Bits 15:0 ``SMOOTH_THR1`` (reset 65076), bits 31:16
+     - Staged. Bits 15:0 ``SMOOTH_THR1`` (reset 64946), bits 31:16
        ``SMOOTH_THR2`` (reset 64555), the coherence thresholds of the
        smoothing set choice.
    * - 0x0C0

@@ -381,7 +381,7 @@ target:
      - 0.224
      - 234, 214, 163, 92, 17, -41, -63, -35, 48
 
-The reset thresholds are ``t1`` = 65076 and ``t2`` = 64555, 0.2% and 1%
+The reset thresholds are ``t1`` = 64946 and ``t2`` = 64555, 0.4% and 1%
 below the coherence of one path (65208.7 in the same units). A flat channel
 measures the coherence of one path within about 0.1% at 20 dB SNR and
 above, the short 16-sample profile lies mostly within 0.7% of it, and the
