@@ -225,22 +225,24 @@ alone:
 
    s    = largest of 0..47 for which both parts of C1 * 2^s
           fit in 48 signed bits                  (47 when both are 0 or -1)
-   N1re = (C1_re * 2^s) >>> 30                   (18 bits)
-   N1im = (C1_im * 2^s) >>> 30
-   N2re = sat((C2_re * 2^s) >>> 30, 18)
-   N2im = sat((C2_im * 2^s) >>> 30, 18)
-   M1   = N1re^2 + N1im^2                        (36 bits, unsigned)
+   N1re = (C1_re * 2^s) >>> 31                   (17 bits)
+   N1im = (C1_im * 2^s) >>> 31
+   N2re = sat((C2_re * 2^s) >>> 31, 18)
+   N2im = sat((C2_im * 2^s) >>> 31, 18)
+   M1   = N1re^2 + N1im^2                        (34 bits, unsigned)
    M2   = N2re^2 + N2im^2                        (36 bits, unsigned)
-   Li   = (ti^2 >> 16) * (M1 >> 16)              (36 bits, i = 1, 2)
+   Li   = (ti^2 >> 16) * (M1 >> 16)              (34 bits, i = 1, 2)
    set  = [M2 < L1] + [M2 < L2]
 
 The shifts are exact on integers of sufficient width (``C * 2^s`` needs 95
 bits), ``>>`` and ``>>>`` truncate toward minus infinity, and ``[x]`` is 1
-when ``x`` holds, else 0. ``C2`` can exceed ``C1`` in magnitude, so its
-normalized parts saturate, while those of ``C1`` always fit. A coherence
-equal to a threshold (``M2 = Li``) does not count, so a tie keeps the
-narrower set. For any nonzero ``C1`` the larger part of ``N1`` is at least
-2^16, so ``M2`` and ``Li`` resolve the coherence to about 2^-16. ``C1 = 0``
+when ``x`` holds, else 0. The parts of ``N1`` lie within plus or minus
+2^16, so ``N1`` is at most 2^16.5 in magnitude at any angle, and ``N2`` fits 18 bits whenever
+``|C2|`` is below 1.41 ``|C1|``. Only a coherence far above 1 saturates
+``N2``, which still counts no threshold. A coherence equal to a threshold
+(``M2 = Li``) does not count, so a tie keeps the narrower set. For any
+nonzero ``C1`` the larger part of ``N1`` is at least 2^15, so ``M2`` and
+``Li`` resolve the coherence to about 2^-14. ``C1 = 0``
 gives ``Li = 0`` and set 0. The set is the number of thresholds that the
 coherence falls below. You normally program ``t1 >= t2``, so that set 1
 starts below ``t1`` and set 2 below ``t2``. Both thresholds at zero keep set
@@ -382,10 +384,14 @@ target:
      - 234, 214, 163, 92, 17, -41, -63, -35, 48
 
 The reset thresholds are ``t1`` = 64946 and ``t2`` = 64555, 0.4% and 1%
-below the coherence of one path (65208.7 in the same units). A flat channel
+below the coherence of one path (65206.7 in the same units). A flat channel
 measures the coherence of one path within about 0.1% at 20 dB SNR and
 above, the short 16-sample profile lies mostly within 0.7% of it, and the
-dense 48-sample profile 2% to 4% below it.
+dense 48-sample profile 2% to 4% below it. Because the sums run over two
+half bands, the coherence does not fall steadily with the spread, and some
+channels of two paths a few samples apart measure below ``t1``. Such a
+channel then takes set 1 although set 0 would pass it, at the cost of set
+1's higher noise gain.
 
 Settings
 --------
