@@ -34,7 +34,7 @@ module ck_chest_spread
   // Normalization
   localparam int unsigned SHIFT_W = $clog2(ACC_W);
   localparam int unsigned WIDE_W = 2 * ACC_W - 1;
-  localparam int unsigned NORM_DROP = 30;
+  localparam int unsigned NORM_DROP = 31;
   localparam int unsigned NORM_W = 18;
   localparam int unsigned SQUARE_W = 2 * NORM_W;
   localparam int unsigned MAG_W = SQUARE_W + 1;

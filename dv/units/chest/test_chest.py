@@ -731,6 +731,19 @@ async def long_channel_wide_set(dut):
     check.finish()
 
 
+def set_raw_estimate(scenario, raw):
+    """Give the first packet the raw estimate raw[k] at bin k and zero elsewhere, in both long symbols."""
+    for symbol, sign in ((scenario.symbols[0], 1), (scenario.symbols[1], -1)):
+        for k, value in raw.items():
+            n = k % FFT_N
+            s_i = 1 - 2 * (int(scenario.long_qpsk[n]) & 1)
+            s_q = 1 - 2 * ((int(scenario.long_qpsk[n]) >> 1) & 1)
+            value = complex(value)
+            for a in range(len(symbol.y_re)):
+                symbol.y_re[a][n] = sign * int(s_i * value.real - s_q * value.imag)
+                symbol.y_im[a][n] = sign * int(s_q * value.real + s_i * value.imag)
+
+
 @cocotb.test()
 async def threshold_tie_keeps_narrower_set(dut):
     """A coherence exactly at a threshold does not count, one step past it does."""
@@ -742,14 +755,7 @@ async def threshold_tie_keeps_narrower_set(dut):
     # Two bins side by side make the lag-1 sum 2^16 per antenna, two bins two
     # apart make the lag-2 sum 200 * 256, so the coherence is 200 / 256 and a
     # threshold of 256 * 200 meets it exactly
-    raw = {-100: 256, -99: 256, 50: 200, 52: 256}
-    for symbol, sign in ((scenario.symbols[0], 1), (scenario.symbols[1], -1)):
-        for k, value in raw.items():
-            n = k % FFT_N
-            code = int(scenario.long_qpsk[n])
-            for a in range(num_ant):
-                symbol.y_re[a][n] = sign * value * (1 - 2 * (code & 1))
-                symbol.y_im[a][n] = sign * value * (1 - 2 * ((code >> 1) & 1))
+    set_raw_estimate(scenario, {-100: 256, -99: 256, 50: 200, 52: 256})
     scenario.settings[0]["thr"] = [256 * 200, 256 * 201]
     await run_stream(dut, directory, scenario)
 
@@ -760,4 +766,27 @@ async def threshold_tie_keeps_narrower_set(dut):
     log(f"spread sums {spread}, set {models[0].smooth_set}")
     check.expect(spread == (num_ant << 16, 0, num_ant * 200 * 256, 0), f"spread sums {spread}")
     check.expect(models[0].smooth_set == 1, f"model chose set {models[0].smooth_set} at a tie")
+    check.finish()
+
+
+@cocotb.test()
+async def lag2_on_axis_keeps_narrow_set(dut):
+    """A lag-1 sum on the diagonal and a lag-2 sum on the axis keep their coherence after normalization."""
+    directory = directory_of()
+    num_ant = num_antennas(dut)
+    rng, scenario = base_scenario(num_ant, 89)
+    add_packet(scenario, rng, 0, [np.zeros(FFT_N, complex)] * num_ant, 0.0, 0.0, 0.0, 1, 20)
+
+    # The lag-1 sum is (65000, 65000) and the lag-2 sum (91392, 0) per antenna,
+    # a coherence of 0.9942 that lies above the first reset threshold
+    set_raw_estimate(scenario, {-100: 250, -99: 260 + 260j, 50: 256, 52: 357})
+    await run_stream(dut, directory, scenario)
+
+    check = Checker("lag2_on_axis_keeps_narrow_set")
+    sym_rows = check_bin_store(check, directory, scenario)
+    models = check_chest(check, directory, scenario, sym_rows)
+    spread = tuple(int(v) for v in models[0].result.spread_sum)
+    log(f"spread sums {spread}, set {models[0].smooth_set}")
+    check.expect(spread == (num_ant * 65000, num_ant * 65000, num_ant * 91392, 0), f"spread sums {spread}")
+    check.expect(models[0].smooth_set == 0, f"model chose set {models[0].smooth_set} above the first threshold")
     check.finish()
