@@ -3,9 +3,11 @@
 
 import numpy as np
 
+import sys
+
 from ck_model import air, channel, chest, float_rx, measure, rx
 
-TARGETED = ("awgn", "short")
+PROFILES = ("awgn", "short", "indoor", "dense")
 
 
 def error_powers(config, tables, args, profile, ppm=0.0, snr=None):
@@ -50,7 +52,7 @@ def main():
     parse.add_argument("--symbols", type=int, default=32)
     parse.add_argument("--modulation", default="64qam")
     parse.add_argument("--max-offset", type=float, default=0.0)
-    parse.add_argument("--profiles", default="awgn,short,dense")
+    parse.add_argument("--profiles", default=",".join(PROFILES))
     args = parse.parse_args()
     tables = air.make_tables()
     config = measure.config_from(args, num_data=args.symbols)
@@ -63,26 +65,35 @@ def main():
           f"{[int(tap) for tap in widest]} in 1/{chest.TAP_ONE}")
 
     computed = 0
+    missed = []
     for profile in args.profiles.split(","):
         totals = error_powers(config, tables, args, profile)
         if totals["reference"] == 0:
-            print(f"{profile}: every packet failed")
+            print(f"{profile}: every packet failed, MISSED")
+            missed.append(profile)
             continue
         computed += 1
         fixed = to_db(totals, "fixed")
         ideal = to_db(totals, "float")
         gap = fixed - ideal
-        role = "target" if profile in TARGETED else "reported"
-        text = f"within {measure.TARGET_EVM_GAP_DB} dB: {measure.verdict(gap <= measure.TARGET_EVM_GAP_DB)}" \
-            if profile in TARGETED else "reported only"
+
+        # Count a packet without every symbol against the target, because it has no EVM
         if totals["failed"]:
             reasons = {reason: totals["reasons"].count(reason) for reason in sorted(set(totals["reasons"]))}
             print(f"{profile}: packets without a full set of symbols, by reason: {reasons}")
-        print(f"evm figure ({profile}, {role}): fixed {fixed:.2f} dB, float {ideal:.2f} dB, gap {gap:.2f} dB, "
-              f"{totals['failed']} packets failed, {text}")
+        met = gap <= measure.TARGET_EVM_GAP_DB and not totals["failed"]
+        if not met:
+            missed.append(profile)
+        verdict = "meets target" if met else "MISSED"
+        print(f"evm figure ({profile}): fixed {fixed:.2f} dB, float {ideal:.2f} dB, gap {gap:.2f} dB, "
+              f"{totals['failed']} packets failed, target within {measure.TARGET_EVM_GAP_DB} dB: {verdict}",
+              flush=True)
     if computed == 0:
         measure.fail("no profile gave a figure")
-
+    if missed:
+        print(f"evm: target MISSED on {', '.join(missed)}")
+        sys.exit(1)
+    print("evm: target met on every profile")
 
 if __name__ == "__main__":
     main()
