@@ -19,9 +19,11 @@ LEAD = 700
 TAIL = 300
 
 
-def reset_settings():
-    """Register reset timing, detector and smoothing settings for one antenna, as the EVM measurement uses."""
-    return tp.reset_config(NUM_DATA)
+def reset_settings(antennas):
+    """Register reset settings, as the EVM measurement uses, with every antenna of the build enabled."""
+    config = tp.reset_config(NUM_DATA)
+    config.ant_mask = (1 << antennas) - 1
+    return config
 
 
 def evm_gap(values, ideal, sent, out_scale):
@@ -39,17 +41,17 @@ def beat_values(beats, num_data):
     return values.reshape(num_data, -1)
 
 
-async def evm_packet(dut, profile):
+async def evm_packet(dut, profile, antennas=1):
     """One 30 dB packet of the profile, bit for bit against the model, with its EVM gap logged."""
-    assert NUM_ANT == 1, f"the EVM packets run on the one-antenna build, this one has {NUM_ANT}"
+    assert NUM_ANT == antennas, f"this EVM packet runs on the {antennas}-antenna build, this one has {NUM_ANT}"
     tables = model_tables()
-    config = reset_settings()
+    config = reset_settings(antennas)
     dut._log.info(f"{profile}: settings {measure.describe(config)}")
 
     # Pass one packet through the profile's channel
     seed = f"top/evm/{profile}"
     sent = tp.air.transmit(tables, NUM_DATA, modulation=MODULATION, seed=seed, lead=LEAD, tail=TAIL)
-    capture = tp.channel.receive(sent, num_ant=1, profile=profile, snr_db=SNR_DB, seed=seed)
+    capture = tp.channel.receive(sent, num_ant=antennas, profile=profile, snr_db=SNR_DB, seed=seed)
     samples = tp.even(capture.samples)
 
     # Predict the beats and the model's EVM gap
@@ -93,6 +95,18 @@ async def evm_short(dut):
 
 
 @cocotb.test()
+async def evm_indoor(dut):
+    """A 30 dB 64-QAM packet on the two-cluster indoor profile matches the model bit for bit."""
+    await evm_packet(dut, "indoor")
+
+
+@cocotb.test()
 async def evm_dense(dut):
     """A 30 dB 64-QAM packet on the dense 48-sample profile matches the model bit for bit."""
     await evm_packet(dut, "dense")
+
+
+@cocotb.test()
+async def evm_dense_antennas(dut):
+    """A 30 dB 64-QAM packet on the dense profile through four antennas matches the model bit for bit."""
+    await evm_packet(dut, "dense", antennas=4)
