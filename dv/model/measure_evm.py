@@ -12,7 +12,7 @@ PROFILES = ("awgn", "short", "indoor", "dense")
 
 def error_powers(config, tables, args, profile, ppm=0.0, snr=None):
     """Summed error and reference power of the fixed and float receivers over all packets."""
-    totals = {"fixed": 0.0, "float": 0.0, "reference": 0.0, "failed": 0}
+    totals = {"fixed": 0.0, "float": 0.0, "reference": 0.0, "failed": 0, "sets": [0] * chest.SMOOTH_SETS}
     snr = args.snr if snr is None else snr
     for index in range(args.packets):
         rng = np.random.default_rng([index, 13])
@@ -30,6 +30,8 @@ def error_powers(config, tables, args, profile, ppm=0.0, snr=None):
             totals.setdefault("reasons", []).append(reason)
             measure.progress(index + 1, args.packets, f"{profile}, failed: {reason}")
             continue
+
+        totals["sets"][received.estimate.smooth_set] += 1
 
         # Scale the output back to unit constellation points
         fixed = np.array([symbol.values for symbol in received.symbols])
@@ -59,10 +61,6 @@ def main():
     print(f"evm: {args.packets} packets of {args.symbols} {args.modulation} symbols per profile, "
           f"{args.snr:g} dB, {args.antennas} antenna(s), offsets up to {args.max_offset / 1e6:g} MHz")
     print(f"settings: {measure.describe(config)}")
-    widest = config.chest.smooth_taps[chest.SMOOTH_HALF]
-    kind = "reset" if args.smooth_widest is None else "flat"
-    print(f"smoothing: {kind} windows, widest {2 * chest.SMOOTH_HALF + 1} taps "
-          f"{[int(tap) for tap in widest]} in 1/{chest.TAP_ONE}")
 
     computed = 0
     missed = []
@@ -86,7 +84,8 @@ def main():
             missed.append(profile)
         verdict = "meets target" if met else "MISSED"
         print(f"evm figure ({profile}): fixed {fixed:.2f} dB, float {ideal:.2f} dB, gap {gap:.2f} dB, "
-              f"{totals['failed']} packets failed, target within {measure.TARGET_EVM_GAP_DB} dB: {verdict}",
+              f"{totals['failed']} packets failed, smoothing sets {totals['sets']}, "
+              f"target within {measure.TARGET_EVM_GAP_DB} dB: {verdict}",
               flush=True)
     if computed == 0:
         measure.fail("no profile gave a figure")

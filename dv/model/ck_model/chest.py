@@ -14,43 +14,71 @@ TAP_FRAC = 10
 TAP_ONE = 1 << TAP_FRAC
 K_CONSTANT = {0: 29127, 1: 26214}
 
-# Low-pass windows, flat within -43 dB over plus or minus 8 samples about the centre
-RESET_TAPS = (
-    (1024,),
-    (344, 340),
-    (232, 218, 178),
-    (218, 201, 146, 56),
-    (214, 200, 154, 78, -27),
-    (194, 186, 155, 103, 31, -60),
-    (174, 167, 146, 112, 64, 4, -68),
-    (156, 149, 135, 112, 79, 38, -11, -68),
-    (136, 134, 124, 107, 85, 56, 21, -19, -64),
+# Default windows of each set, one row per half-width h, taps c(h, 0) to c(h, 8):
+# set 0 flat over 8 samples about the centre, set 1 over 16, set 2 over 32
+RESET_SET_0 = (
+    (680, 385, 159, 2, -91, -122, -94, -13, 118),
+    (309, 319, 109, 39, -9, -35, -38, -17, 28),
+    (204, 198, 177, 88, 45, 8, -19, -30, -22),
+    (201, 186, 137, 55, 108, 54, 4, -37, -62),
+    (212, 198, 151, 73, -35, 93, 35, -21, -69),
+    (200, 190, 157, 102, 26, -70, 62, 5, -53),
+    (181, 171, 149, 113, 63, 0, -76, 31, -28),
+    (158, 152, 137, 113, 79, 37, -14, -71, 0),
+    (140, 136, 126, 108, 84, 54, 19, -21, -64),
 )
+RESET_SET_1 = (
+    (848, 304, 6, -105, -91, -16, 56, 65, -43),
+    (324, 306, 139, 49, -19, -55, -54, -18, 46),
+    (348, 270, 32, 178, 40, -65, -107, -60, 86),
+    (324, 278, 143, -80, 80, -7, -55, -43, 43),
+    (266, 241, 169, 56, -89, 33, -19, -30, 20),
+    (235, 216, 162, 85, 0, -69, 12, -22, 11),
+    (231, 211, 158, 83, 8, -39, -24, -5, 4),
+    (230, 210, 160, 88, 13, -43, -51, 20, 0),
+    (214, 199, 159, 100, 34, -25, -57, -43, 38),
+)
+RESET_SET_2 = (
+    (840, 302, 2, -104, -83, -6, 58, 56, -41),
+    (350, 301, 142, 28, -43, -60, -32, 11, 26),
+    (386, 290, 9, 135, 4, -68, -68, -14, 51),
+    (336, 285, 139, -85, 62, -15, -46, -26, 35),
+    (284, 251, 163, 40, -86, 40, -30, -39, 33),
+    (274, 243, 157, 49, -34, -41, 19, -42, 25),
+    (274, 243, 161, 54, -36, -63, 16, -8, 8),
+    (258, 231, 165, 75, -12, -65, -54, 43, 0),
+    (234, 214, 163, 92, 17, -41, -63, -35, 48),
+)
+RESET_TAPS = (RESET_SET_0, RESET_SET_1, RESET_SET_2)
+SMOOTH_SETS = len(RESET_TAPS)
+
+# Coherence thresholds t1 and t2, fractions of 2^16
+RESET_THRESHOLDS = (65208, 65077)
+THRESHOLD_FRAC = 16
+COHERENCE_W = 18
 
 
 def reset_taps():
-    """Register reset windows, one row per half-width, taps past the half-width zero."""
-    taps = np.zeros((SMOOTH_HALF + 1, SMOOTH_HALF + 1), np.int64)
-    for h, row in enumerate(RESET_TAPS):
-        taps[h, :h + 1] = row
-    return taps
+    """Register reset windows, indexed [set][half-width][tap]."""
+    return np.array(RESET_TAPS, np.int64)
 
 
 def flat_taps(widest=SMOOTH_HALF):
-    """Flat windows of 2w + 1 bins, w = min(h, widest), normalized to 1.0 with the remainder at the centre."""
+    """Symmetric flat windows of 2w + 1 bins, w = min(h, widest), in every set, normalized with the remainder at the centre."""
     taps = np.zeros((SMOOTH_HALF + 1, SMOOTH_HALF + 1), np.int64)
     for h in range(SMOOTH_HALF + 1):
         w = min(h, widest)
         base = TAP_ONE // (2 * w + 1)
         taps[h, :w + 1] = base
         taps[h, 0] = TAP_ONE - 2 * w * base
-    return taps
+    return np.tile(taps, (SMOOTH_SETS, 1, 1))
 
 
 @dataclass
 class ChestSettings:
     smooth_en: int = 1
     smooth_taps: np.ndarray = field(default_factory=reset_taps)
+    smooth_thr: tuple = RESET_THRESHOLDS
     cp_long: int = 0
 
 
@@ -66,6 +94,8 @@ class ChannelEstimate:
     delta: int
     slope_sum: tuple
     rotation_sum: tuple
+    spread_sum: tuple = (0, 0, 0)
+    smooth_set: int = 0
 
     def pilots(self, pilot_bins):
         """Pilot estimates in ascending signed bin order, as the pilot queue emits them."""
@@ -109,6 +139,43 @@ def half_width(k):
     return np.where(k < 0, negative, positive)
 
 
+def direction(k):
+    """Side of the one-sided taps: +1 above the lower band edge and DC, -1 below DC and the upper band edge."""
+    k = np.asarray(k)
+    upward = ((k >= -USED_HALF) & (k <= -USED_HALF + SMOOTH_HALF - 1)) | ((k >= 1) & (k <= SMOOTH_HALF))
+    return np.where(upward, 1, -1)
+
+
+def spread_weights(k):
+    """Number of two-bin pairs of its half band that contain bin k."""
+    k = np.asarray(k)
+    single = np.isin(k, (-200, -199, -2, -1, 1, 2, 199, 200))
+    return np.where(single, 1, 2)
+
+
+def normalize_shift(value):
+    """Largest s of 0 to 31 with value * 2^s below 2^31, 31 for zero."""
+    for shift in range(32):
+        if value << (shift + 1) >= 1 << 31 or shift == 31:
+            return shift
+    return 31
+
+
+def choose_set(c_re, c_im, power, thresholds):
+    """Number of thresholds that the coherence |C| / P falls below, by the normalized comparison."""
+    shift = normalize_shift(int(power))
+    p_norm = (int(power) << shift) >> 15
+    half = 1 << (COHERENCE_W - 1)
+    c_re = min(max((int(c_re) << shift) >> 15, -half), half - 1)
+    c_im = min(max((int(c_im) << shift) >> 15, -half), half - 1)
+    magnitude = c_re * c_re + c_im * c_im
+    below = 0
+    for threshold in thresholds:
+        q = (int(threshold) * p_norm) >> THRESHOLD_FRAC
+        below += magnitude < q * q
+    return below
+
+
 def estimate(ls1_re, ls1_im, ls2_re, ls2_im, long_qpsk, settings, ant_mask=0xF):
     """Run both passes over the long symbols of every antenna.
 
@@ -125,9 +192,12 @@ def estimate(ls1_re, ls1_im, ls2_re, ls2_im, long_qpsk, settings, ant_mask=0xF):
     avg_im = np.zeros((antennas, 512), np.int64)
     enabled = [a for a in range(antennas) if (ant_mask >> a) & 1]
 
-    # LS1 pass: raw estimate and slope sum
+    # LS1 pass: raw estimate, slope sum and spread sums
     t_re = t_im = 0
+    c_re = c_im = power = 0
     adjacent = (k[:-1] + 1 == k[1:])
+    apart = (k[:-2] + 2 == k[2:])
+    weights = spread_weights(k)
     for a in enabled:
         p_re, p_im = strip_qpsk(as_int(ls1_re[a][n]), as_int(ls1_im[a][n]), s_i, s_q)
         r_re = saturate(round_shift(p_re, 1), 16)[0]
@@ -138,7 +208,13 @@ def estimate(ls1_re, ls1_im, ls2_re, ls2_im, long_qpsk, settings, ant_mask=0xF):
         hi_re, hi_im = r_re[1:][adjacent], r_im[1:][adjacent]
         t_re += int(np.sum(round_shift(hi_re * lo_re + hi_im * lo_im, 11)))
         t_im += int(np.sum(round_shift(hi_im * lo_re - hi_re * lo_im, 11)))
+        lo_re, lo_im = r_re[:-2][apart], r_im[:-2][apart]
+        hi_re, hi_im = r_re[2:][apart], r_im[2:][apart]
+        c_re += int(np.sum(round_shift(hi_re * lo_re + hi_im * lo_im, 12)))
+        c_im += int(np.sum(round_shift(hi_im * lo_re - hi_re * lo_im, 12)))
+        power += int(np.sum(weights * round_shift(r_re * r_re + r_im * r_im, 13)))
     alpha = normalized_angle(t_re, t_im)
+    smooth_set = choose_set(c_re, c_im, power, settings.smooth_thr)
 
     # LS2 pass: average and rotation sum
     u_re = u_im = 0
@@ -153,24 +229,26 @@ def estimate(ls1_re, ls1_im, ls2_re, ls2_im, long_qpsk, settings, ant_mask=0xF):
     theta = normalized_angle(u_re, u_im)
     delta = int(wrap(round_shift(theta * K_CONSTANT[settings.cp_long], 8), 32))
 
-    # Smooth across frequency between the slope rotations
+    # Smooth across frequency between the slope rotations, with the chosen set
     if settings.smooth_en:
-        h_re, h_im = smooth(avg_re, avg_im, alpha, settings.smooth_taps, enabled)
+        h_re, h_im = smooth(avg_re, avg_im, alpha, np.asarray(settings.smooth_taps)[smooth_set], enabled)
     else:
         h_re, h_im = avg_re, avg_im
 
     return ChannelEstimate(raw_re=raw_re, raw_im=raw_im, h_re=h_re, h_im=h_im, alpha=alpha,
-                           theta=theta, delta=delta, slope_sum=(t_re, t_im), rotation_sum=(u_re, u_im))
+                           theta=theta, delta=delta, slope_sum=(t_re, t_im), rotation_sum=(u_re, u_im),
+                           spread_sum=(c_re, c_im, power), smooth_set=smooth_set)
 
 
 def smooth(avg_re, avg_im, alpha, taps, enabled):
-    """Remove the slope, filter each half band and restore the slope."""
+    """Remove the slope, filter each half band with one set's windows and restore the slope."""
     taps = np.asarray(as_int(taps))
     k = used_bins()
     n = np.mod(k, 512)
     psi = np.mod(-alpha * k, 1 << 16)
     cos, sin = common.sincos(psi)
     widths = half_width(k)
+    sides = direction(k)
     out_re = np.zeros_like(avg_re)
     out_im = np.zeros_like(avg_im)
     position = {int(b): i for i, b in enumerate(k)}
@@ -181,7 +259,7 @@ def smooth(avg_re, avg_im, alpha, taps, enabled):
         x_im = round_shift(a_re * sin + a_im * cos, 14)
         f_re = np.zeros(len(k), np.int64)
         f_im = np.zeros(len(k), np.int64)
-        for index, (b, h) in enumerate(zip(k, widths)):
+        for index, (b, h, d) in enumerate(zip(k, widths, sides)):
             f_re[index] = taps[h, 0] * x_re[index]
             f_im[index] = taps[h, 0] * x_im[index]
             for j in range(1, h + 1):
@@ -189,6 +267,12 @@ def smooth(avg_re, avg_im, alpha, taps, enabled):
                 hi = position[int(b) + j]
                 f_re[index] += taps[h, j] * (x_re[lo] + x_re[hi])
                 f_im[index] += taps[h, j] * (x_im[lo] + x_im[hi])
+
+            # Continue on the open side alone past the symmetric part
+            for j in range(h + 1, SMOOTH_HALF + 1):
+                far = position[int(b) + int(d) * j]
+                f_re[index] += taps[h, j] * x_re[far]
+                f_im[index] += taps[h, j] * x_im[far]
         s_re = saturate(round_shift(f_re, TAP_FRAC), 17)[0]
         s_im = saturate(round_shift(f_im, TAP_FRAC), 17)[0]
         out_re[a, n] = saturate(round_shift(s_re * cos + s_im * sin, 14), 16)[0]

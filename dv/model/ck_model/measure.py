@@ -6,7 +6,7 @@ import sys
 import numpy as np
 
 from . import rx, timing
-from .chest import SMOOTH_HALF, flat_taps, reset_taps
+from .chest import RESET_THRESHOLDS, flat_taps, reset_taps
 
 TARGET_TIMING = 0.99
 TARGET_RESIDUAL_HZ = 44.9e3
@@ -40,7 +40,9 @@ def parser(description, packets):
                        help="LS1 positions, when absent the reset value or the most allowed if fewer")
     parse.add_argument("--confirm-frac", type=int, default=RESET_CONFIRM_FRAC, help="detector confirm threshold in 1/256")
     parse.add_argument("--smooth-widest", type=int, default=None,
-                       help="half-width of flat smoothing windows, 0 to 8; the register reset windows when absent")
+                       help="half-width of flat smoothing windows in every set, 0 to 8; the register reset windows when absent")
+    parse.add_argument("--smooth-thr", type=int, nargs=2, default=RESET_THRESHOLDS, metavar=("T1", "T2"),
+                       help="coherence thresholds of the smoothing set choice, in 1/65536")
     parse.add_argument("--seed", default="measure")
     return parse
 
@@ -62,6 +64,7 @@ def config_from(args, num_data, cp_long=0):
         config.chest.smooth_taps = reset_taps()
     else:
         config.chest.smooth_taps = flat_taps(args.smooth_widest)
+    config.chest.smooth_thr = tuple(args.smooth_thr)
     config.ant_mask = (1 << args.antennas) - 1
     return config
 
@@ -79,8 +82,11 @@ def describe(config):
 def smooth_text(config):
     if not config.chest.smooth_en:
         return "off"
-    widest = config.chest.smooth_taps[SMOOTH_HALF]
-    return f"{2 * int(np.count_nonzero(widest)) - 1} taps {[int(tap) for tap in widest[widest != 0]]}"
+    taps = np.asarray(config.chest.smooth_taps)
+    kind = "reset" if np.array_equal(taps, reset_taps()) else "flat" if np.array_equal(taps, flat_taps(
+        int(np.count_nonzero(taps[0, -1])) - 1)) else "custom"
+    t1, t2 = config.chest.smooth_thr
+    return f"{kind} window sets, thresholds {t1}/{t2}"
 
 
 def progress(done, total, text):

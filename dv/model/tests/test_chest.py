@@ -53,63 +53,238 @@ def test_rotation_and_correction():
             assert np.max(np.abs(average[:, n] - mean)) <= 1.5
 
 
+def window_bins(k):
+    """Bins and tap indices of the window of bin k: symmetric out to h, then one-sided away from the nearer cut."""
+    lo, hi = (-200, -1) if k < 0 else (1, 200)
+    h = min(8, k - lo, hi - k)
+    step = 1 if k - lo < hi - k else -1
+    bins = [(k, 0)] + [(k - j, j) for j in range(1, h + 1)] + [(k + j, j) for j in range(1, h + 1)]
+    bins += [(k + step * j, j) for j in range(h + 1, 9)]
+    assert all(lo <= b <= hi for b, _ in bins)
+    return h, bins
+
+
 def float_smooth(average, alpha, taps):
     """Floating-point version of the smoother: derotate, filter each half band, rotate back."""
     k = chest.used_bins()
+    position = {int(b): i for i, b in enumerate(k)}
     rotation = np.exp(-2j * np.pi * alpha * k / 65536)
     x = average * rotation
-    widths = chest.half_width(k)
     out = np.zeros_like(x)
-    for index, h in enumerate(widths):
-        total = taps[h, 0] * x[index]
-        for j in range(1, h + 1):
-            total += taps[h, j] * (x[index - j] + x[index + j])
-        out[index] = total / chest.TAP_ONE
+    for index, b in enumerate(k):
+        h, bins = window_bins(int(b))
+        out[index] = sum(taps[h, j] * x[position[other]] for other, j in bins) / chest.TAP_ONE
     return out / rotation
+
+
+def spread_response(antennas, delays, powers, amplitude=6000.0):
+    """Sum of paths at the given delays and relative powers, unit total power times amplitude."""
+    gains = np.sqrt(np.asarray(powers, float) / np.sum(powers))
+    return sum(g * delay_response(antennas, d, amplitude) for g, d in zip(gains, delays))
 
 
 def test_smoothing_against_float():
     tables = air.make_tables()
-    for taps in (chest.flat_taps(4), chest.reset_taps()):
+    for taps in (chest.flat_taps(4), chest.reset_taps(), random_sets(5)):
         check_smoothing(tables, taps)
 
 
+def random_sets(seed):
+    """Three sets of random windows that each sum to 1024, every tap in use."""
+    rng = np.random.default_rng(seed)
+    taps = rng.integers(-200, 200, size=(chest.SMOOTH_SETS, 9, 9))
+    for s in range(chest.SMOOTH_SETS):
+        for h in range(9):
+            taps[s, h, 0] = 0
+            taps[s, h, 0] = chest.TAP_ONE - 2 * taps[s, h, 1:h + 1].sum() - taps[s, h, h + 1:].sum()
+    return taps
+
+
 def check_smoothing(tables, taps):
-    for delay in (0, 9, 30):
-        ls1, ls2 = long_symbols(tables, delay_response(1, delay, 4000.0), noise=300.0)
+    cases = ((0, [0], [1]), (9, [9], [1]), (30, [30], [1]), (4, [0, 8], [1, 0.5]), (20, [0, 30], [0.5, 1]))
+    for name, delays, powers in cases:
+        response = spread_response(1, delays, powers, 4000.0)
+        ls1, ls2 = long_symbols(tables, response, noise=300.0)
         raw = chest.estimate(ls1.real, ls1.imag, ls2.real, ls2.imag, tables.long_qpsk,
                              ChestSettings(smooth_en=0), 1)
-        smooth = chest.estimate(ls1.real, ls1.imag, ls2.real, ls2.imag, tables.long_qpsk,
-                                ChestSettings(smooth_en=1, smooth_taps=taps), 1)
         n = air.natural_index(chest.used_bins())
         average = raw.h_re[0, n] + 1j * raw.h_im[0, n]
-        expected = float_smooth(average, smooth.alpha, taps)
-        measured = smooth.h_re[0, n] + 1j * smooth.h_im[0, n]
-        error = np.abs(measured - expected)
-        print(f"delay {delay}: worst error against float smoothing {error.max():.2f} LSB")
-        assert error.max() <= 3
-        truth = delay_response(1, delay, 4000.0)[0, n] / np.sqrt(2)
-        assert np.mean(np.abs(measured - truth) ** 2) < 0.3 * np.mean(np.abs(average - truth) ** 2)
+
+        # Force each set in turn through the thresholds
+        for thresholds, want in (((0, 0), 0), ((65535, 0), 1), ((65535, 65535), 2)):
+            settings = ChestSettings(smooth_en=1, smooth_taps=taps, smooth_thr=thresholds)
+            smooth = chest.estimate(ls1.real, ls1.imag, ls2.real, ls2.imag, tables.long_qpsk, settings, 1)
+            assert smooth.smooth_set == want
+            expected = float_smooth(average, smooth.alpha, np.asarray(taps)[want])
+            measured = smooth.h_re[0, n] + 1j * smooth.h_im[0, n]
+            error = np.abs(measured - expected)
+            print(f"paths {delays}: set {want}, worst error against float smoothing {error.max():.2f} LSB")
+            assert error.max() <= 3
+
+
+def test_reset_windows_reduce_the_error():
+    tables = air.make_tables()
+    cases = (([0], [1], 100.0), ([9], [1], 100.0), ([0, 6], [1, 0.3], 100.0), ([0, 12, 20], [1, 0.5, 0.25], 100.0),
+             ([0], [1], 300.0), ([0, 30], [1, 0.5], 300.0))
+    for delays, powers, noise in cases:
+        response = spread_response(1, delays, powers, 4000.0)
+        ls1, ls2 = long_symbols(tables, response, noise=noise)
+        raw = chest.estimate(ls1.real, ls1.imag, ls2.real, ls2.imag, tables.long_qpsk, ChestSettings(smooth_en=0), 1)
+        smooth = chest.estimate(ls1.real, ls1.imag, ls2.real, ls2.imag, tables.long_qpsk, ChestSettings(), 1)
+        n = air.natural_index(chest.used_bins())
+        truth = response[0, n] / np.sqrt(2)
+        before = np.mean(np.abs(raw.h_re[0, n] + 1j * raw.h_im[0, n] - truth) ** 2)
+        after = np.mean(np.abs(smooth.h_re[0, n] + 1j * smooth.h_im[0, n] - truth) ** 2)
+        print(f"paths {delays}: set {smooth.smooth_set}, error {after / before:.3f} of the average's")
+        assert after < 0.4 * before
+
+
+# Noise gains of the default windows as the specification lists them, set by set
+STATED_NOISE_GAINS = (
+    (0.650, 0.302, 0.185, 0.165, 0.188, 0.191, 0.174, 0.153, 0.135),
+    (0.801, 0.308, 0.314, 0.311, 0.256, 0.215, 0.201, 0.208, 0.202),
+    (0.785, 0.317, 0.332, 0.321, 0.270, 0.244, 0.250, 0.245, 0.224),
+)
 
 
 def test_windows_sum_to_one():
-    for taps in (chest.flat_taps(), chest.flat_taps(3), chest.reset_taps()):
-        for h in range(chest.SMOOTH_HALF + 1):
-            assert taps[h, 0] + 2 * np.sum(taps[h, 1:h + 1]) == chest.TAP_ONE
-            assert not taps[h, h + 1:].any()
-    bins = [-200, -199, -9, -5, -2, -1, 1, 2, 196, 192, 200]
-    assert list(chest.half_width(bins)) == [0, 1, 8, 4, 1, 0, 0, 1, 4, 8, 0]
+    for taps in (chest.flat_taps(), chest.flat_taps(3), chest.reset_taps(), random_sets(2)):
+        assert taps.shape == (chest.SMOOTH_SETS, 9, 9)
+        for s in range(chest.SMOOTH_SETS):
+            for h in range(chest.SMOOTH_HALF + 1):
+                row = taps[s, h]
+                assert row[0] + 2 * np.sum(row[1:h + 1]) + np.sum(row[h + 1:]) == chest.TAP_ONE
+    bins = [-200, -199, -193, -192, -9, -8, -5, -2, -1, 1, 2, 8, 9, 192, 193, 196, 200]
+    assert list(chest.half_width(bins)) == [0, 1, 7, 8, 8, 7, 4, 1, 0, 0, 1, 7, 8, 8, 7, 4, 0]
+    assert list(chest.direction([-200, -193, -8, -1, 1, 8, 193, 200])) == [1, 1, -1, -1, 1, 1, -1, -1]
+    for b in bins:
+        assert window_bins(b)[0] == chest.half_width([b])[0]
 
 
-def test_reset_window_is_flat_over_the_expected_spread():
-    taps = chest.reset_taps()[chest.SMOOTH_HALF] / chest.TAP_ONE
-    j = np.arange(1, chest.SMOOTH_HALF + 1)
-    gain = taps[0] + 2 * np.sum(taps[1:] * np.cos(2 * np.pi * np.outer(np.arange(0, 8.01, 0.25), j) / 512), axis=1)
-    worst = 20 * np.log10(np.max(np.abs(1 - gain)))
-    noise = taps[0] ** 2 + 2 * np.sum(taps[1:] ** 2)
-    print(f"widest window: bias {worst:.1f} dB within 8 samples of the centre, noise gain {noise:.3f}")
-    assert worst < -43
-    assert noise < 1 / 7
+def test_reset_noise_gains_as_stated():
+    taps = chest.reset_taps() / chest.TAP_ONE
+    for s in range(chest.SMOOTH_SETS):
+        for h in range(9):
+            row = taps[s, h]
+            gain = row[0] ** 2 + 2 * np.sum(row[1:h + 1] ** 2) + np.sum(row[h + 1:] ** 2)
+            assert abs(gain - STATED_NOISE_GAINS[s][h]) < 0.0006, f"set {s} h {h}: noise gain {gain:.4f}"
+    assert chest.RESET_THRESHOLDS == (65208, 65077)
+
+
+def spread_sums(r):
+    """C and P of one antenna's raw estimate r (complex, indexed by signed bin), written out bin by bin."""
+    def rnd(v, s):
+        return (v + (1 << (s - 1))) >> s
+    c_re = c_im = power = 0
+    for lo, hi in ((-200, -1), (1, 200)):
+        for k in range(lo, hi - 1):
+            a, b = r[k], r[k + 2]
+            c_re += rnd(int(b.real) * int(a.real) + int(b.imag) * int(a.imag), 12)
+            c_im += rnd(int(b.imag) * int(a.real) - int(b.real) * int(a.imag), 12)
+        for k in range(lo, hi + 1):
+            pairs = (k - 2 >= lo) + (k + 2 <= hi)
+            power += pairs * rnd(int(r[k].real) ** 2 + int(r[k].imag) ** 2, 13)
+    return c_re, c_im, power
+
+
+def test_spread_sums_bin_by_bin():
+    tables = air.make_tables()
+    for seed, mask in ((3, 0b1), (4, 0b11), (5, 0b10)):
+        response = spread_response(2, [0, 5, 17], [1, 0.6, 0.3], 9000.0)
+        ls1, ls2 = long_symbols(tables, response, noise=2000.0, seed=seed)
+        result = chest.estimate(ls1.real, ls1.imag, ls2.real, ls2.imag, tables.long_qpsk, ChestSettings(), mask)
+        want = [0, 0, 0]
+        for a in range(2):
+            if not (mask >> a) & 1:
+                continue
+            r = {int(b): result.raw_re[a, b % 512] + 1j * result.raw_im[a, b % 512] for b in chest.used_bins()}
+            want = [x + y for x, y in zip(want, spread_sums(r))]
+        assert tuple(result.spread_sum) == tuple(want)
+
+
+def float_set(c_re, c_im, power, thresholds):
+    rho = abs(complex(c_re, c_im)) / power
+    return sum(rho < t / 65536 for t in thresholds)
+
+
+def test_set_choice_against_float_coherence():
+    rng = np.random.default_rng(9)
+    checked = 0
+    for _ in range(4000):
+        power = int(rng.integers(1, 1 << 31)) >> int(rng.integers(0, 28))
+        power = max(power, 1)
+        rho = rng.uniform(0.90, 1.0)
+        angle = rng.uniform(0, 2 * np.pi)
+        c_re = int(round(rho * power * np.cos(angle)))
+        c_im = int(round(rho * power * np.sin(angle)))
+        thresholds = (int(rng.integers(60000, 65536)), int(rng.integers(55000, 65536)))
+        rho_exact = abs(complex(c_re, c_im)) / power
+
+        # Skip cases within the comparison's resolution of a threshold
+        if power < 4096 or min(abs(rho_exact - t / 65536) for t in thresholds) < 2 ** -13:
+            continue
+        assert chest.choose_set(c_re, c_im, power, thresholds) == float_set(c_re, c_im, power, thresholds)
+        checked += 1
+    assert checked > 2000
+
+
+def test_set_choice_on_the_thresholds():
+    # Power 2^30 needs no shift, so Pn is 2^15 and C's parts map to Cre and Cim unchanged past 2^15
+    power = 1 << 30
+    q1 = (65208 << 15) >> 16
+    q2 = (65077 << 15) >> 16
+    assert (q1, q2) == (32604, 32538)
+    cases = [(q1, 0, 0), (q1 - 1, 0, 1), (0, -q1, 0), (0, -(q1 - 1), 1), (q2, 0, 1), (q2 - 1, 0, 2),
+             (q1 + 1, 0, 0)]
+    for c_re, c_im, want in cases:
+        got = chest.choose_set(c_re << 15, c_im << 15, power, chest.RESET_THRESHOLDS)
+        assert got == want, f"C ({c_re}, {c_im}) * 2^15: set {got}, expected {want}"
+
+    # Truncation of C below 2^15 keeps a value just under the tie on the tie
+    assert chest.choose_set((q1 << 15) + (1 << 15) - 1, 0, power, chest.RESET_THRESHOLDS) == 0
+    assert chest.choose_set((q1 << 15) - 1, 0, power, chest.RESET_THRESHOLDS) == 1
+
+    # Zero power, zero thresholds and swapped thresholds
+    assert chest.choose_set(5000, 0, 0, chest.RESET_THRESHOLDS) == 0
+    assert chest.choose_set(0, 0, 0, chest.RESET_THRESHOLDS) == 0
+    assert chest.choose_set(100, 0, power, (0, 0)) == 0
+    assert chest.choose_set(q2 << 15, 0, power, (65077, 65208)) == 1
+    assert chest.choose_set((q2 - 1) << 15, 0, power, (65077, 65208)) == 2
+
+    # Saturation of Cre keeps the widest magnitude
+    assert chest.choose_set(1 << 31, 1 << 31, 1, (65535, 65535)) == 0
+
+
+def test_set_follows_the_spread():
+    tables = air.make_tables()
+    cases = (([0], [1], 0), ([0, 2], [1, 0.1], 0), ([0, 10], [1, 0.5], 2), ([0, 20, 40], [1, 1, 1], 2))
+    for delays, powers, want in cases:
+        response = spread_response(1, delays, powers, 8000.0)
+        ls1, ls2 = long_symbols(tables, response)
+        for smooth_en in (0, 1):
+            result = chest.estimate(ls1.real, ls1.imag, ls2.real, ls2.imag, tables.long_qpsk,
+                                    ChestSettings(smooth_en=smooth_en), 1)
+            c_re, c_im, power = result.spread_sum
+            print(f"paths {delays}: coherence {abs(complex(c_re, c_im)) / power:.5f}, set {result.smooth_set}")
+            assert result.smooth_set == want
+
+
+def test_chosen_set_taps_and_thresholds_are_used():
+    tables = air.make_tables()
+    response = spread_response(1, [0, 10], [1, 0.5], 8000.0)
+    ls1, ls2 = long_symbols(tables, response, noise=200.0)
+    sets = random_sets(7)
+    n = air.natural_index(chest.used_bins())
+    outputs = []
+    for thresholds, want in (((0, 0), 0), ((65535, 0), 1), ((65535, 65535), 2)):
+        settings = ChestSettings(smooth_taps=sets, smooth_thr=thresholds)
+        result = chest.estimate(ls1.real, ls1.imag, ls2.real, ls2.imag, tables.long_qpsk, settings, 1)
+        assert result.smooth_set == want
+        alone = ChestSettings(smooth_taps=np.tile(sets[want], (chest.SMOOTH_SETS, 1, 1)), smooth_thr=thresholds)
+        same = chest.estimate(ls1.real, ls1.imag, ls2.real, ls2.imag, tables.long_qpsk, alone, 1)
+        assert np.array_equal(result.h_re, same.h_re) and np.array_equal(result.h_im, same.h_im)
+        outputs.append(result.h_re[0, n])
+    assert not np.array_equal(outputs[0], outputs[1]) and not np.array_equal(outputs[1], outputs[2])
 
 
 def test_masked_antenna_is_left_out():
