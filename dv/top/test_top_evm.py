@@ -4,19 +4,20 @@ import cocotb
 import numpy as np
 
 import top_packets as tp
-from top_checks import configure, model_tables, run_and_check
+from top_checks import configure, model_tables, run_and_check, run_with_commit_after_trigger
 from top_env import NUM_ANT, Runner, check_assertions, start
 
 try:
-    from ck_model import float_rx, measure
+    from ck_model import chest, float_rx, measure
 except ImportError:
-    float_rx = measure = None
+    chest = float_rx = measure = None
 
 SNR_DB = 30.0
 NUM_DATA = 16
 MODULATION = "64qam"
 LEAD = 700
 TAIL = 300
+THRESHOLD_FULL = (1 << 16) - 1
 
 
 def reset_settings(antennas):
@@ -110,3 +111,57 @@ async def evm_dense(dut):
 async def evm_dense_antennas(dut):
     """A 30 dB 64-QAM packet on the dense profile through four antennas matches the model bit for bit."""
     await evm_packet(dut, "dense", antennas=4)
+
+
+def first_counting_threshold(estimate):
+    """Smallest threshold under which the packet's coherence counts, so one less leaves it uncounted."""
+    c_re, c_im, power = estimate.spread_sum
+    low, high = 0, THRESHOLD_FULL
+    assert chest.choose_set(c_re, c_im, power, (high,)) == 1, "the coherence counts under no threshold"
+    while low < high:
+        middle = (low + high) // 2
+        if chest.choose_set(c_re, c_im, power, (middle,)):
+            high = middle
+        else:
+            low = middle + 1
+    return low
+
+
+def other_windows(seed):
+    """Three sets of windows unlike the reset ones, each summing to 1024 with every tap in use."""
+    rng = np.random.default_rng(seed)
+    taps = rng.integers(-120, 160, size=np.asarray(chest.reset_taps()).shape)
+    for s in range(taps.shape[0]):
+        for h in range(taps.shape[1]):
+            taps[s, h, 0] = 0
+            taps[s, h, 0] = chest.TAP_ONE - 2 * taps[s, h, 1:h + 1].sum() - taps[s, h, h + 1:].sum()
+    return taps
+
+
+@cocotb.test()
+async def evm_smoothing_back_to_back(dut):
+    """Back-to-back packets whose coherence sits one threshold step either side, with their own windows."""
+    tables = model_tables()
+    first = tp.settings(NUM_ANT, num_data=3)
+    second = tp.settings(NUM_ANT, num_data=3)
+    second.chest.smooth_taps = other_windows(31)
+    a = tp.packet_capture(tables, NUM_ANT, first, "top/evm/b2b", packet=1, snr_db=SNR_DB, profile="short")
+    b = tp.packet_capture(tables, NUM_ANT, second, "top/evm/b2b", packet=2, snr_db=SNR_DB, profile="short",
+                          lead=0, tail=TAIL)
+    samples = tp.even(np.concatenate([a, b], axis=1))
+
+    # Place the first packet's t1 on its coherence and the second's one step above it
+    probe = tp.expected_sequence(samples, tables, [first, second])
+    assert len(probe.packets) == 2 and all(p.estimate is not None for p in probe.packets), (
+        "the model did not estimate both test packets")
+    first.chest.smooth_thr = (first_counting_threshold(probe.packets[0].estimate), 0)
+    second.chest.smooth_thr = (first_counting_threshold(probe.packets[1].estimate) - 1, 0)
+    expected = tp.expected_sequence(samples, tables, [first, second])
+    sets = [p.estimate.smooth_set for p in expected.packets]
+    assert sets == [1, 0], f"the model chose sets {sets} at the boundary thresholds, expected [1, 0]"
+    dut._log.info(f"smoothing back to back: thresholds {first.chest.smooth_thr} and {second.chest.smooth_thr}, "
+                  f"sets {sets}, the second packet with its own windows")
+
+    await run_with_commit_after_trigger(dut, tables, samples, expected, first, second, 43,
+                                        "smoothing back to back", [0, 3 * 192], [3 * 192 - 1, 6 * 192 - 1])
+    await check_assertions(dut)

@@ -3,16 +3,21 @@
 import random
 
 import cocotb
+import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from ck_model import air, chest
+from top_checks import tap_address
 from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, idle_inputs, reset, start
 
 BUILD_MASK = (1 << NUM_ANT) - 1
 
-# Smoothing windows, one set per half-width h of taps 0 to SMOOTH_HALF
-SMOOTH_SETS = REGS.SMOOTH_HALF + 1
+# Smoothing window sets, one window per half-width h of taps 0 to SMOOTH_HALF
+SMOOTH_SETS = REGS.SMOOTH_SETS
+SMOOTH_WINDOWS = REGS.SMOOTH_HALF + 1
 SMOOTH_TAPS = REGS.SMOOTH_HALF + 1
+TAP_ADDRESSES = [tap_address(s, h, j) for s in range(SMOOTH_SETS) for h in range(SMOOTH_WINDOWS)
+                 for j in range(SMOOTH_TAPS)]
 COUNTERS = [0, 1, 2, 3, 4, 5, 8, 9, 10, 11]
 
 # Writable bits of every read-write register
@@ -27,13 +32,12 @@ RW_MASKS = {
     REGS.REG_TRACK: 0x3FFFF,
     REGS.REG_EQ: REGS.EQ_OUT_SCALE_MASK | REGS.EQ_WEIGHT_SCALE_MASK,
     REGS.REG_SMOOTH: REGS.SMOOTH_EN,
+    REGS.REG_SMOOTH_THR: REGS.SMOOTH_THR_MASK << REGS.SMOOTH_THR1_SHIFT | REGS.SMOOTH_THR_MASK << REGS.SMOOTH_THR2_SHIFT,
     REGS.REG_DET0: 0xFFFFFF,
     REGS.REG_DET1: REGS.DET1_ACC_LEN_MASK | REGS.DET1_FALL_TIMEOUT_MASK,
 }
-# Taps past a set's half-width read zero and ignore writes
-for h in range(SMOOTH_SETS):
-    for j in range(SMOOTH_TAPS):
-        RW_MASKS[REGS.REG_SMOOTH_TAP(h, j)] = REGS.SMOOTH_TAP_MASK if j <= h else 0
+# Every tap of every window is in use, the one-sided ones included
+RW_MASKS.update({address: REGS.SMOOTH_TAP_MASK for address in TAP_ADDRESSES})
 
 TABLE_WORDS = (
     [REGS.REG_SHORT_COEF(w) for w in range(REGS.SHORT_COEF_WORDS)]
@@ -45,14 +49,15 @@ TABLE_MASKS = {address: 0xFFFFFFFF for address in TABLE_WORDS}
 TABLE_MASKS.update({REGS.REG_PILOT(n): REGS.PILOT_BIN_MASK | REGS.PILOT_QPSK_MASK for n in range(REGS.NUM_PILOTS)})
 
 RESULTS = [REGS.REG_RES_COARSE, REGS.REG_RES_RESIDUAL, REGS.REG_RES_THETA1, REGS.REG_RES_THETA2,
-           REGS.REG_RES_ESTIMATE, REGS.REG_RES_EXP, REGS.REG_RES_SLIPS, REGS.REG_RES_FAIL]
+           REGS.REG_RES_ESTIMATE, REGS.REG_RES_EXP, REGS.REG_RES_SLIPS, REGS.REG_RES_FAIL, REGS.REG_RES_SMOOTH]
 READ_ONLY = [REGS.REG_ID, REGS.REG_STATE, REGS.REG_IRQ_PENDING] + RESULTS + [REGS.REG_CNT(n) for n in COUNTERS]
 WRITE_ONLY = [REGS.REG_COMMIT, REGS.REG_CNT_CLEAR]
 
 # Addresses between and beyond the mapped ones, and unaligned ones
-UNMAPPED = [0x01C, 0x03C, 0x0A4, 0x0BC, 0x0C8, 0x0FC, 0x120, 0x138, 0x158, 0x15C, 0x170, 0x3FC,
+UNMAPPED = [0x01C, 0x040, 0x0A4, 0x0BC, 0x0C8, 0x0FC, 0x124, 0x138, 0x158, 0x15C, 0x170, 0x3FC,
             REGS.REG_SMOOTH_TAP(0, SMOOTH_TAPS), REGS.REG_SMOOTH_TAP(8, 15), REGS.REG_SMOOTH_TAP(8, 15) + 4,
-            0x420, 0x4FC, 0x680, 0x6FC, 0x740, 0x800, 0xFFC, 0x005, 0x402, 0x703]
+            REGS.REG_SMOOTH_SET_TAP(2, 8, 8) + 4, 0xBFC, 0xC00,
+            0x420, 0x4FC, 0x680, 0x6FC, 0x740, 0x7FC, 0xFFC, 0x005, 0x402, 0x703]
 
 
 def reset_values():
@@ -74,14 +79,15 @@ def reset_values():
         | 1 << REGS.TRACK_SLOPE_GAIN_SHIFT | 4 << REGS.TRACK_RATE_GAIN_SHIFT | REGS.TRACK_NCO_EN | REGS.TRACK_SLIP_EN,
         REGS.REG_EQ: 45 << REGS.EQ_OUT_SCALE_SHIFT | 16 << REGS.EQ_WEIGHT_SCALE_SHIFT,
         REGS.REG_SMOOTH: REGS.SMOOTH_EN,
+        REGS.REG_SMOOTH_THR: 65208 << REGS.SMOOTH_THR1_SHIFT | 65077 << REGS.SMOOTH_THR2_SHIFT,
         REGS.REG_DET0: 128 << REGS.DET0_PLATEAU_FRAC_SHIFT | 32 << REGS.DET0_PLATEAU_HOLD_SHIFT
         | 20 << REGS.DET0_CONFIRM_FRAC_SHIFT,
         REGS.REG_DET1: 512 << REGS.DET1_ACC_LEN_SHIFT | 1152 << REGS.DET1_FALL_TIMEOUT_SHIFT,
         REGS.REG_CNT_CLEAR: 0,
     }
-    for h, taps in enumerate(chest.reset_taps()):
-        for j, tap in enumerate(taps):
-            values[REGS.REG_SMOOTH_TAP(h, j)] = int(tap) & REGS.SMOOTH_TAP_MASK
+    taps = chest.reset_taps()
+    for s, h, j in np.ndindex(taps.shape):
+        values[tap_address(s, h, j)] = int(taps[s, h, j]) & REGS.SMOOTH_TAP_MASK
     for address in RESULTS:
         values[address] = 0
     for n in COUNTERS:

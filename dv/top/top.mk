@@ -43,9 +43,9 @@ $(eval $(call top_run,stall-past-cp128-visible,large,test_top_packets,stall_past
 $(eval $(call top_run,stall-bound-cp128-tvalid,large,test_top_packets,stall_at_stated_bound_cp128_first_tvalid,TOP_LARGE_REPEATS))
 $(eval $(call top_run,stall-past-cp128-tvalid,large,test_top_packets,stall_past_stated_bound_cp128_first_tvalid,TOP_LARGE_REPEATS))
 
-# One 30 dB 64-QAM packet of each EVM profile at the register reset settings, and a
-# four-antenna packet on the dense profile
-$(eval $(call top_run,evm,small,test_top_evm,evm_(awgn|short|indoor|dense)$$$$))
+# One 30 dB 64-QAM packet of each EVM profile at the register reset settings, back-to-back
+# packets with their own smoothing settings, and a four-antenna packet on the dense profile
+$(eval $(call top_run,evm,small,test_top_evm,evm_(awgn|short|indoor|dense|smoothing_back_to_back)$$$$))
 $(eval $(call top_run,evm,large,test_top_evm,evm_dense_antennas))
 $(eval $(call top_run,corners,small,test_top_corners,.))
 

@@ -57,17 +57,28 @@ def setting_words(config):
         REGS.REG_EQ: config.eq.out_scale << REGS.EQ_OUT_SCALE_SHIFT
         | config.eq.weight_scale << REGS.EQ_WEIGHT_SCALE_SHIFT,
         REGS.REG_SMOOTH: REGS.SMOOTH_EN if config.chest.smooth_en else 0,
+        REGS.REG_SMOOTH_THR: config.chest.smooth_thr[0] << REGS.SMOOTH_THR1_SHIFT
+        | config.chest.smooth_thr[1] << REGS.SMOOTH_THR2_SHIFT,
         REGS.REG_DET0: config.detect.plateau_frac << REGS.DET0_PLATEAU_FRAC_SHIFT
         | config.detect.plateau_hold << REGS.DET0_PLATEAU_HOLD_SHIFT
         | config.detect.confirm_frac << REGS.DET0_CONFIRM_FRAC_SHIFT,
         REGS.REG_DET1: config.detect.acc_len << REGS.DET1_ACC_LEN_SHIFT
         | config.detect.fall_timeout << REGS.DET1_FALL_TIMEOUT_SHIFT,
     }
-    taps = np.asarray(config.chest.smooth_taps)
-    for h in range(taps.shape[0]):
-        for j in range(taps.shape[1]):
-            words[REGS.REG_SMOOTH_TAP(h, j)] = int(taps[h, j]) & REGS.SMOOTH_TAP_MASK
+    words.update(tap_words(config.chest.smooth_taps))
     return words
+
+
+def tap_address(s, h, j):
+    """Register of tap j of the window for half-width h of smoothing set s."""
+    return REGS.REG_SMOOTH_TAP(h, j) if s == 0 else REGS.REG_SMOOTH_SET_TAP(s, h, j)
+
+
+def tap_words(taps):
+    """Register words of every smoothing window, indexed [set][half-width][tap]."""
+    taps = np.asarray(taps)
+    return {tap_address(s, h, j): int(taps[s, h, j]) & REGS.SMOOTH_TAP_MASK
+            for s in range(taps.shape[0]) for h in range(taps.shape[1]) for j in range(taps.shape[2])}
 
 
 async def commit(apb, config):

@@ -142,6 +142,7 @@ def result_registers(packet, config):
         REGS.REG_RES_EXP: int(packet.exponent),
         REGS.REG_RES_SLIPS: min(late, 255) << REGS.RES_SLIPS_LATE_SHIFT | min(early, 255) << REGS.RES_SLIPS_EARLY_SHIFT,
         REGS.REG_RES_FAIL: int(decision.reason),
+        REGS.REG_RES_SMOOTH: int(packet.estimate.smooth_set),
     }
 
 
