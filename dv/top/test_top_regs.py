@@ -215,6 +215,27 @@ async def access_types(dut):
 
 
 @cocotb.test()
+async def smoothing_words_hold_their_own_values(dut):
+    """Every smoothing tap of the three sets and both thresholds hold a value of their own, then reset."""
+    apb = await start(dut)
+
+    # Write a different tap value to every word, so that an aliased decode shows
+    rng = random.Random(23)
+    values = rng.sample(range(1 << 12), len(TAP_ADDRESSES))
+    written = dict(zip(TAP_ADDRESSES, values))
+    written[REGS.REG_SMOOTH_THR] = 0x1234 << REGS.SMOOTH_THR1_SHIFT | 0xFEDC << REGS.SMOOTH_THR2_SHIFT
+    for address, value in written.items():
+        await apb.write_ok(address, value)
+    await compare_all(dut, apb, written, "smoothing words")
+
+    # Read the reset values back after a reset
+    await reset(dut)
+    expected = reset_values()
+    await compare_all(dut, apb, {address: expected[address] for address in written}, "smoothing words after reset")
+    await check_assertions(dut)
+
+
+@cocotb.test()
 async def byte_strobes(dut):
     """pstrb selects the bytes a write changes, on staged, live, table and W1C registers."""
     apb = await start(dut)
