@@ -115,12 +115,12 @@ async def evm_dense_antennas(dut):
 
 def first_counting_threshold(estimate):
     """Smallest threshold under which the packet's coherence counts, so one less leaves it uncounted."""
-    c_re, c_im, power = estimate.spread_sum
+    sums = estimate.spread_sum
     low, high = 0, THRESHOLD_FULL
-    assert chest.choose_set(c_re, c_im, power, (high,)) == 1, "the coherence counts under no threshold"
+    assert chest.choose_set(*sums, (high,)) == 1, "the coherence counts under no threshold"
     while low < high:
         middle = (low + high) // 2
-        if chest.choose_set(c_re, c_im, power, (middle,)):
+        if chest.choose_set(*sums, (middle,)):
             high = middle
         else:
             low = middle + 1

@@ -53,9 +53,11 @@ RESET_TAPS = (RESET_SET_0, RESET_SET_1, RESET_SET_2)
 SMOOTH_SETS = len(RESET_TAPS)
 
 # Coherence thresholds t1 and t2, fractions of 2^16
-RESET_THRESHOLDS = (65208, 65077)
+RESET_THRESHOLDS = (65076, 64555)
 THRESHOLD_FRAC = 16
+SPREAD_SUM_W = 48
 COHERENCE_W = 18
+COHERENCE_SHIFT = SPREAD_SUM_W - COHERENCE_W
 
 
 def reset_taps():
@@ -94,7 +96,7 @@ class ChannelEstimate:
     delta: int
     slope_sum: tuple
     rotation_sum: tuple
-    spread_sum: tuple = (0, 0, 0)
+    spread_sum: tuple = (0, 0, 0, 0)
     smooth_set: int = 0
 
     def pilots(self, pilot_bins):
@@ -146,33 +148,32 @@ def direction(k):
     return np.where(upward, 1, -1)
 
 
-def spread_weights(k):
-    """Number of two-bin pairs of its half band that contain bin k."""
-    k = np.asarray(k)
-    single = np.isin(k, (-200, -199, -2, -1, 1, 2, 199, 200))
-    return np.where(single, 1, 2)
+def fits(value, width):
+    return -(1 << (width - 1)) <= value < 1 << (width - 1)
 
 
-def normalize_shift(value):
-    """Largest s of 0 to 31 with value * 2^s below 2^31, 31 for zero."""
-    for shift in range(32):
-        if value << (shift + 1) >= 1 << 31 or shift == 31:
-            return shift
-    return 31
+def normalize_shift(re, im):
+    """Largest s of 0 to 47 for which both parts shifted left by s fit in 48 signed bits."""
+    shift = 0
+    while shift < SPREAD_SUM_W - 1 and fits(re << (shift + 1), SPREAD_SUM_W) and fits(im << (shift + 1), SPREAD_SUM_W):
+        shift += 1
+    return shift
 
 
-def choose_set(c_re, c_im, power, thresholds):
-    """Number of thresholds that the coherence |C| / P falls below, by the normalized comparison."""
-    shift = normalize_shift(int(power))
-    p_norm = (int(power) << shift) >> 15
+def choose_set(c1_re, c1_im, c2_re, c2_im, thresholds):
+    """Number of thresholds that the coherence |C2| / |C1| falls below, by the normalized comparison."""
+    shift = normalize_shift(int(c1_re), int(c1_im))
     half = 1 << (COHERENCE_W - 1)
-    c_re = min(max((int(c_re) << shift) >> 15, -half), half - 1)
-    c_im = min(max((int(c_im) << shift) >> 15, -half), half - 1)
-    magnitude = c_re * c_re + c_im * c_im
+    n1_re = (int(c1_re) << shift) >> COHERENCE_SHIFT
+    n1_im = (int(c1_im) << shift) >> COHERENCE_SHIFT
+    n2_re = min(max((int(c2_re) << shift) >> COHERENCE_SHIFT, -half), half - 1)
+    n2_im = min(max((int(c2_im) << shift) >> COHERENCE_SHIFT, -half), half - 1)
+    m1 = n1_re * n1_re + n1_im * n1_im
+    m2 = n2_re * n2_re + n2_im * n2_im
     below = 0
     for threshold in thresholds:
-        q = (int(threshold) * p_norm) >> THRESHOLD_FRAC
-        below += magnitude < q * q
+        limit = ((int(threshold) ** 2) >> THRESHOLD_FRAC) * (m1 >> THRESHOLD_FRAC)
+        below += m2 < limit
     return below
 
 
@@ -194,10 +195,9 @@ def estimate(ls1_re, ls1_im, ls2_re, ls2_im, long_qpsk, settings, ant_mask=0xF):
 
     # LS1 pass: raw estimate, slope sum and spread sums
     t_re = t_im = 0
-    c_re = c_im = power = 0
+    c1_re = c1_im = c2_re = c2_im = 0
     adjacent = (k[:-1] + 1 == k[1:])
     apart = (k[:-2] + 2 == k[2:])
-    weights = spread_weights(k)
     for a in enabled:
         p_re, p_im = strip_qpsk(as_int(ls1_re[a][n]), as_int(ls1_im[a][n]), s_i, s_q)
         r_re = saturate(round_shift(p_re, 1), 16)[0]
@@ -208,13 +208,14 @@ def estimate(ls1_re, ls1_im, ls2_re, ls2_im, long_qpsk, settings, ant_mask=0xF):
         hi_re, hi_im = r_re[1:][adjacent], r_im[1:][adjacent]
         t_re += int(np.sum(round_shift(hi_re * lo_re + hi_im * lo_im, 11)))
         t_im += int(np.sum(round_shift(hi_im * lo_re - hi_re * lo_im, 11)))
+        c1_re += int(np.sum(hi_re * lo_re + hi_im * lo_im))
+        c1_im += int(np.sum(hi_im * lo_re - hi_re * lo_im))
         lo_re, lo_im = r_re[:-2][apart], r_im[:-2][apart]
         hi_re, hi_im = r_re[2:][apart], r_im[2:][apart]
-        c_re += int(np.sum(round_shift(hi_re * lo_re + hi_im * lo_im, 12)))
-        c_im += int(np.sum(round_shift(hi_im * lo_re - hi_re * lo_im, 12)))
-        power += int(np.sum(weights * round_shift(r_re * r_re + r_im * r_im, 13)))
+        c2_re += int(np.sum(hi_re * lo_re + hi_im * lo_im))
+        c2_im += int(np.sum(hi_im * lo_re - hi_re * lo_im))
     alpha = normalized_angle(t_re, t_im)
-    smooth_set = choose_set(c_re, c_im, power, settings.smooth_thr)
+    smooth_set = choose_set(c1_re, c1_im, c2_re, c2_im, settings.smooth_thr)
 
     # LS2 pass: average and rotation sum
     u_re = u_im = 0
@@ -237,7 +238,7 @@ def estimate(ls1_re, ls1_im, ls2_re, ls2_im, long_qpsk, settings, ant_mask=0xF):
 
     return ChannelEstimate(raw_re=raw_re, raw_im=raw_im, h_re=h_re, h_im=h_im, alpha=alpha,
                            theta=theta, delta=delta, slope_sum=(t_re, t_im), rotation_sum=(u_re, u_im),
-                           spread_sum=(c_re, c_im, power), smooth_set=smooth_set)
+                           spread_sum=(c1_re, c1_im, c2_re, c2_im), smooth_set=smooth_set)
 
 
 def smooth(avg_re, avg_im, alpha, taps, enabled):
