@@ -1,7 +1,6 @@
 """Channel estimator model."""
 
 import numpy as np
-import pytest
 
 from ck_model import air, chest
 from ck_model.chest import ChestSettings
@@ -218,8 +217,6 @@ def float_set(c1, c2, thresholds):
     return sum(rho < t / 65536 for t in thresholds)
 
 
-@pytest.mark.xfail(strict=True, reason="the normalized C2 saturates below |C1| when C1 lies near a diagonal "
-                   "and C2 near an axis, so the set exceeds the thresholds' count")
 def test_set_choice_against_float_coherence():
     rng = np.random.default_rng(9)
     checked = 0
@@ -242,30 +239,33 @@ def test_set_choice_against_float_coherence():
 
 
 def test_set_choice_on_the_thresholds():
-    # C1 = 2^46 needs no shift and gives M1 = 2^32; t = 256 q makes t^2 >> 16 = q^2, so the tie is N2 = t
+    # C1 = 2^46 needs no shift and gives M1 = 2^30; t = 256 q makes Li = (128 q)^2, so the tie is N2 = t / 2
     c1 = 1 << 46
     t1, t2 = 256 * 254, 256 * 252
-    unit = 1 << 30
+    unit = 1 << 31
 
-    def choice(n2_re, n2_im=0, thresholds=(t1, t2)):
-        return chest.choose_set(c1, 0, n2_re, n2_im, thresholds)
+    def choice(c2_re, c2_im=0, thresholds=(t1, t2)):
+        return chest.choose_set(c1, 0, c2_re, c2_im, thresholds)
 
-    cases = [(t1 * unit, 0, 0), ((t1 - 1) * unit, 0, 1), (0, -t1 * unit, 0), (0, -(t1 - 1) * unit, 1),
-             (t2 * unit, 0, 1), ((t2 - 1) * unit, 0, 2), ((t1 + 1) * unit, 0, 0)]
+    cases = [(t1 // 2, 0, 0), (t1 // 2 - 1, 0, 1), (0, -t1 // 2, 0), (0, -(t1 // 2 - 1), 1),
+             (t2 // 2, 0, 1), (t2 // 2 - 1, 0, 2), (t1 // 2 + 1, 0, 0)]
     for n2_re, n2_im, want in cases:
-        got = choice(n2_re, n2_im)
-        assert got == want, f"C2 ({n2_re / unit}, {n2_im / unit}) * 2^30: set {got}, expected {want}"
+        got = choice(n2_re * unit, n2_im * unit)
+        assert got == want, f"N2 ({n2_re}, {n2_im}): set {got}, expected {want}"
 
-    # Truncation of C2 below 2^30 keeps a value just over the tie on the tie, and one just under below it
-    assert choice(t1 * unit + unit - 1) == 0
-    assert choice(t1 * unit - 1) == 1
+    # Truncation of C2 below 2^31 keeps a value just over the tie on the tie, and one just under below it
+    assert choice(t1 // 2 * unit + unit - 1) == 0
+    assert choice(t1 // 2 * unit - 1) == 1
+
+    # A lag-2 sum on the axis with the lag-1 sum on the diagonal keeps its coherence
+    assert chest.choose_set(65000, 65000, 91392, 0, chest.RESET_THRESHOLDS) == 0
 
     # Zero C1, zero thresholds and swapped thresholds
     assert chest.choose_set(0, 0, 5000, 0, chest.RESET_THRESHOLDS) == 0
     assert chest.choose_set(0, 0, 0, 0, chest.RESET_THRESHOLDS) == 0
     assert choice(unit, 0, (0, 0)) == 0
-    assert choice(t2 * unit, 0, (t2, t1)) == 1
-    assert choice((t2 - 1) * unit, 0, (t2, t1)) == 2
+    assert choice(t2 // 2 * unit, 0, (t2, t1)) == 1
+    assert choice((t2 // 2 - 1) * unit, 0, (t2, t1)) == 2
 
     # C2 larger than C1 saturates and counts under no threshold
     assert choice(1 << 60, 1 << 60, (65535, 65535)) == 0
@@ -282,8 +282,8 @@ def test_one_path_coherence_and_reset_thresholds():
     print(f"one path: coherence {rho * 65536:.2f} in 1/65536, 198/199 is {65536 * 198 / 199:.2f}")
     assert abs(rho - 198 / 199) < 2e-4
     one_path = 65536 * 198 / 199
-    assert chest.RESET_THRESHOLDS == (65076, 64555)
-    assert abs(65076 / one_path - 0.998) < 1e-4 and abs(64555 / one_path - 0.99) < 1e-4
+    assert chest.RESET_THRESHOLDS == (64946, 64555)
+    assert abs(64946 / one_path - 0.996) < 1e-4 and abs(64555 / one_path - 0.99) < 1e-4
 
 
 def test_set_does_not_follow_noise():
