@@ -77,7 +77,6 @@ module ck_chest
   localparam logic [FREQ_PROD_W-1:0] FREQ_ROUND = FREQ_PROD_W'(1) << (FREQ_SHIFT - 1);
   localparam int unsigned FREQ_LATENCY = 3;  // stages of ck_chest_dot
 
-  localparam logic signed [SMOOTH_TAP_W-1:0] TAP_ONE = SMOOTH_TAP_W'(1) <<< SMOOTH_TAP_FRAC;
 
   typedef enum logic [2:0] {
     ST_IDLE     = 3'd0,
@@ -135,7 +134,6 @@ module ck_chest
   logic signed [ANGLE_W-1:0] rot_sin[2];
   cos_pair_t back_cos_q[BACK_DELAY];
   cos_pair_t back_sin_q[BACK_DELAY];
-  logic signed [SMOOTH_TAP_W-1:0] coef_next[2][SMOOTH_HALF+1];
   logic signed [SMOOTH_TAP_W-1:0] coef_q[2][SMOOTH_HALF+1];
   logic [SMOOTH_HALF-1:0] keep_low_q[2];
   logic [SMOOTH_HALF-1:0] keep_high_q[2];
@@ -370,47 +368,24 @@ module ck_chest
     end
   end
 
-  // Pick the taps of each lane's half-width from the chosen set
-  // An unused bin gets no taps, so its word is written as zero.
-  always_comb begin
-    for (int unsigned e = 0; e < 2; e++) begin
-      for (int unsigned j = 0; j <= SMOOTH_HALF; j++) begin
-        coef_next[e][j] = '0;
-        if (!info_q[STAGE_COEF-1].used[e]) begin
-          coef_next[e][j] = '0;
-        end else if (!ctx.chest.smooth_en) begin
-          if (j == 0) begin
-            coef_next[e][j] = TAP_ONE;
-          end
-        end else begin
-          for (int unsigned s = 0; s < SMOOTH_SETS; s++) begin
-            for (int unsigned h = 0; h <= SMOOTH_HALF; h++) begin
-              if (32'(smooth_set) == s && 32'(info_q[STAGE_COEF-1].half[e]) == h) begin
-                coef_next[e][j] = $signed(ctx.chest.smooth_taps[s][h][j]);
-              end
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    coef_q <= coef_next;
-  end
-
-  // Keep both sides out to the half-width, then only the open side
+  // Pick the taps and the window shape of each lane
   // The window sees the fold one stage before the taps.
-  always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < 2; e++) begin
-      for (int unsigned j = 1; j <= SMOOTH_HALF; j++) begin
-        keep_low_q[e][j-1] <= 32'(info_q[STAGE_COEF-2].half[e]) >= j
-            || info_q[STAGE_COEF-2].tail_down[e];
-        keep_high_q[e][j-1] <= 32'(info_q[STAGE_COEF-2].half[e]) >= j
-            || !info_q[STAGE_COEF-2].tail_down[e];
-      end
-    end
-  end
+  ck_chest_taps #(
+      .HALF_W(HALF_W)
+  ) u_taps (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .smooth_en      (ctx.chest.smooth_en),
+      .smooth_taps    (ctx.chest.smooth_taps),
+      .smooth_set     (smooth_set),
+      .coef_used      (info_q[STAGE_COEF-1].used),
+      .coef_half      (info_q[STAGE_COEF-1].half),
+      .shape_half     (info_q[STAGE_COEF-2].half),
+      .shape_tail_down(info_q[STAGE_COEF-2].tail_down),
+      .coef           (coef_q),
+      .keep_low       (keep_low_q),
+      .keep_high      (keep_high_q)
+  );
 
   // Channel SRAM ports
   assign pass_read = req_valid && pass_ls2;

@@ -3,16 +3,16 @@
 module ck_chest_spread
   import ck_pkg::*;
 #(
-    parameter int unsigned NUM_ANT = 1,
+    parameter int unsigned NUM_ANT  = 1,
     parameter int unsigned SPREAD_W = 33
 ) (
     input  logic                                               clk,
     input  logic                                               rst_n,
     input  logic                                               clear,
-    input  logic signed [        SPREAD_W-1:0]                 near_re  [NUM_ANT][2],
-    input  logic signed [        SPREAD_W-1:0]                 near_im  [NUM_ANT][2],
-    input  logic signed [        SPREAD_W-1:0]                 far_re   [NUM_ANT][2],
-    input  logic signed [        SPREAD_W-1:0]                 far_im   [NUM_ANT][2],
+    input  logic signed [      SPREAD_W-1:0]                   near_re  [NUM_ANT][2],
+    input  logic signed [      SPREAD_W-1:0]                   near_im  [NUM_ANT][2],
+    input  logic signed [      SPREAD_W-1:0]                   far_re   [NUM_ANT][2],
+    input  logic signed [      SPREAD_W-1:0]                   far_im   [NUM_ANT][2],
     input  logic                                               choose,
     input  logic        [SMOOTH_NUM_THR-1:0][SMOOTH_THR_W-1:0] threshold,
     output logic                                               set_valid,
@@ -113,8 +113,7 @@ module ck_chest_spread
           chunk_q[c] <= '0;
         end
       end else begin
-        chunk_q[0] <= (CHUNK_W + 1)'(chunk_q[0][CHUNK_W-1:0])
-            + (CHUNK_W + 1)'(addend[CHUNK_W-1:0]);
+        chunk_q[0] <= (CHUNK_W + 1)'(chunk_q[0][CHUNK_W-1:0]) + (CHUNK_W + 1)'(addend[CHUNK_W-1:0]);
         for (int unsigned c = 1; c < NUM_CHUNKS; c++) begin
           chunk_q[c] <= (CHUNK_W + 1)'(chunk_q[c][CHUNK_W-1:0])
               + (CHUNK_W + 1)'(addend[c*CHUNK_W+:CHUNK_W])
@@ -279,9 +278,11 @@ module ck_chest_spread
   end
 
   // The lag-1 sum always fits its normalized width
-  assert property (@(posedge clk) disable iff (!rst_n)
-      valid_q[STAGE_NORM-1] |-> fits_norm(wide_q[NEAR_RE] >>> NORM_DROP)
-      && fits_norm(wide_q[NEAR_IM] >>> NORM_DROP))
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q[STAGE_NORM-1] |-> fits_norm(
+      wide_q[NEAR_RE] >>> NORM_DROP
+  ) && fits_norm(
+      wide_q[NEAR_IM] >>> NORM_DROP
+  ))
   else $error("ck_chest_spread: lag-1 sum clipped");
 
   // One choice at a time

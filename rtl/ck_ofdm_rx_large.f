@@ -43,6 +43,7 @@ rtl/ck_chest_dot.sv
 rtl/ck_chest_fir.sv
 rtl/ck_chest_antenna.sv
 rtl/ck_chest_spread.sv
+rtl/ck_chest_taps.sv
 rtl/ck_chest_pilot_queue.sv
 rtl/ck_chest.sv
 rtl/ck_pilot_track_front.sv

@@ -15,5 +15,6 @@ rtl/ck_chest_fir.sv
 rtl/ck_chest_angle.sv
 rtl/ck_chest_antenna.sv
 rtl/ck_chest_spread.sv
+rtl/ck_chest_taps.sv
 rtl/ck_chest.sv
 dv/units/chest/ck_chest_tb.sv
