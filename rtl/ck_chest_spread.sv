@@ -25,11 +25,11 @@ module ck_chest_spread
   localparam int unsigned NEAR_IM = 1;
   localparam int unsigned FAR_RE = 2;
   localparam int unsigned FAR_IM = 3;
-  localparam int unsigned LANE_SUM_W = SPREAD_W + 1;
-  localparam int unsigned ANT_SUM_W = LANE_SUM_W + $clog2(NUM_ANT + 1);
+  localparam int unsigned NUM_TERMS = 2 * NUM_ANT;
   localparam int unsigned ACC_W = 48;
   localparam int unsigned CHUNK_W = 16;
   localparam int unsigned NUM_CHUNKS = ACC_W / CHUNK_W;
+  localparam int unsigned CHUNK_SUM_W = CHUNK_W + $clog2(NUM_TERMS + 2);
 
   // Normalization
   localparam int unsigned SHIFT_W = $clog2(ACC_W);
@@ -55,8 +55,7 @@ module ck_chest_spread
   localparam logic signed [NORM_W-1:0] NORM_MAX = {1'b0, {(NORM_W - 1) {1'b1}}};
   localparam logic signed [NORM_W-1:0] NORM_MIN = {1'b1, {(NORM_W - 1) {1'b0}}};
 
-  logic signed [LANE_SUM_W-1:0] lane_sum_q[NUM_SUMS][NUM_ANT];
-  logic signed [ANT_SUM_W-1:0] ant_sum_q[NUM_SUMS];
+  logic [ACC_W-1:0] terms[NUM_SUMS][NUM_TERMS];
   logic signed [ACC_W-1:0] total[NUM_SUMS];
 
   logic [ACC_W-2:0] spread;
@@ -72,36 +71,25 @@ module ck_chest_spread
   logic signed [LIMIT_W-1:0] limit[SMOOTH_NUM_THR];
   logic [STAGE_SET:1] valid_q;
 
-  // Add both lanes of every antenna
-  always_ff @(posedge clk) begin
+  // Gather every lane's term of each sum, widened to the accumulator
+  always_comb begin
     for (int unsigned a = 0; a < NUM_ANT; a++) begin
-      lane_sum_q[NEAR_RE][a] <= LANE_SUM_W'(near_re[a][0]) + LANE_SUM_W'(near_re[a][1]);
-      lane_sum_q[NEAR_IM][a] <= LANE_SUM_W'(near_im[a][0]) + LANE_SUM_W'(near_im[a][1]);
-      lane_sum_q[FAR_RE][a]  <= LANE_SUM_W'(far_re[a][0]) + LANE_SUM_W'(far_re[a][1]);
-      lane_sum_q[FAR_IM][a]  <= LANE_SUM_W'(far_im[a][0]) + LANE_SUM_W'(far_im[a][1]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic signed [ANT_SUM_W-1:0] across;
-    for (int unsigned i = 0; i < NUM_SUMS; i++) begin
-      across = '0;
-      for (int unsigned a = 0; a < NUM_ANT; a++) begin
-        across = across + ANT_SUM_W'(lane_sum_q[i][a]);
+      for (int unsigned e = 0; e < 2; e++) begin
+        terms[NEAR_RE][2*a+e] = ACC_W'(near_re[a][e]);
+        terms[NEAR_IM][2*a+e] = ACC_W'(near_im[a][e]);
+        terms[FAR_RE][2*a+e]  = ACC_W'(far_re[a][e]);
+        terms[FAR_IM][2*a+e]  = ACC_W'(far_im[a][e]);
       end
-      ant_sum_q[i] <= across;
     end
   end
 
   // Accumulate over the pass in 16-bit chunks
-  // Each chunk's carry joins the next chunk one cycle later. The terms are
-  // zero once the pass ends, so two cycles later every carry has settled
-  // and the chunks read as the sum.
+  // Each chunk adds its slice of every term and keeps the carries above it,
+  // which join the next chunk one cycle later, so no add is wider than 20
+  // bits. The terms are zero once the pass ends, so two cycles later every
+  // carry has settled and the chunks read as the sum.
   for (genvar i = 0; i < NUM_SUMS; i++) begin : g_acc
-    logic signed [ACC_W-1:0] addend;
-    logic [CHUNK_W:0] chunk_q[NUM_CHUNKS];
-
-    assign addend = ACC_W'(ant_sum_q[i]);
+    logic [CHUNK_SUM_W-1:0] chunk_q[NUM_CHUNKS];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -113,11 +101,16 @@ module ck_chest_spread
           chunk_q[c] <= '0;
         end
       end else begin
-        chunk_q[0] <= (CHUNK_W + 1)'(chunk_q[0][CHUNK_W-1:0]) + (CHUNK_W + 1)'(addend[CHUNK_W-1:0]);
-        for (int unsigned c = 1; c < NUM_CHUNKS; c++) begin
-          chunk_q[c] <= (CHUNK_W + 1)'(chunk_q[c][CHUNK_W-1:0])
-              + (CHUNK_W + 1)'(addend[c*CHUNK_W+:CHUNK_W])
-              + (CHUNK_W + 1)'(chunk_q[c-1][CHUNK_W]);
+        for (int unsigned c = 0; c < NUM_CHUNKS; c++) begin
+          logic [CHUNK_SUM_W-1:0] next;
+          next = CHUNK_SUM_W'(chunk_q[c][CHUNK_W-1:0]);
+          if (c > 0) begin
+            next = next + CHUNK_SUM_W'(chunk_q[c-1][CHUNK_SUM_W-1:CHUNK_W]);
+          end
+          for (int unsigned t = 0; t < NUM_TERMS; t++) begin
+            next = next + CHUNK_SUM_W'(terms[i][t][c*CHUNK_W+:CHUNK_W]);
+          end
+          chunk_q[c] <= next;
         end
       end
     end
