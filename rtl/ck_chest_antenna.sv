@@ -5,7 +5,8 @@ module ck_chest_antenna
 #(
     parameter type bin_t = ck_bin_t,
     parameter type chan_t = ck_chan_t,
-    parameter int unsigned TERM_W = 22
+    parameter int unsigned TERM_W = 22,
+    parameter int unsigned SPREAD_W = 33
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -20,8 +21,16 @@ module ck_chest_antenna
     input  logic signed [     ANGLE_W-1:0]      back_cos    [2],
     input  logic signed [     ANGLE_W-1:0]      back_sin    [2],
     input  logic signed [SMOOTH_TAP_W-1:0]      coef        [2][SMOOTH_HALF+1],
+    input  logic        [ SMOOTH_HALF-1:0]      keep_low    [2],
+    input  logic        [ SMOOTH_HALF-1:0]      keep_high   [2],
+    input  logic        [             1:0]      near_valid,
+    input  logic        [             1:0]      far_valid,
     output logic signed [      TERM_W-1:0]      term_re     [2],
     output logic signed [      TERM_W-1:0]      term_im     [2],
+    output logic signed [    SPREAD_W-1:0]      near_re     [2],
+    output logic signed [    SPREAD_W-1:0]      near_im     [2],
+    output logic signed [    SPREAD_W-1:0]      far_re      [2],
+    output logic signed [    SPREAD_W-1:0]      far_im      [2],
     output chan_t       [             1:0]      final_pair,
     input  logic                                ram_wr_en,
     input  logic                                ram_wr_final,
@@ -41,6 +50,7 @@ module ck_chest_antenna
   localparam int unsigned BACK_PROD_W = FLAT_W + COS_W + 1;
   localparam int unsigned ROT_SHIFT = COS_W - 2;
   localparam int unsigned TERM_SHIFT = 12;
+  localparam int unsigned SQUARE_W = 2 * EST_W + 1;
   localparam int unsigned WINDOW_PAIRS = SMOOTH_HALF + 1;
   localparam int unsigned WINDOW_BINS = 2 * SMOOTH_HALF + 1;
   localparam int unsigned WORD_W = $bits(chan_t) * 2;
@@ -75,6 +85,10 @@ module ck_chest_antenna
   est_t est_prev_q;
   prod_t [1:0] oper_a_q;
   est_t [1:0] oper_b_q;
+  est_t [1:0] lag_now_q;
+  est_t [1:0] lag_before_q;
+  logic signed [SQUARE_W-1:0] far_sum_re[2];
+  logic signed [SQUARE_W-1:0] far_sum_im[2];
   logic signed [SUM_TERM_W-1:0] sum_re[2];
   logic signed [SUM_TERM_W-1:0] sum_im[2];
   logic signed [ROT_PROD_W-1:0] rot_re[2];
@@ -137,6 +151,12 @@ module ck_chest_antenna
     end
   end
 
+  // Pair each raw estimate with the one two bins below, in the same lane
+  always_ff @(posedge clk) begin
+    lag_now_q <= est_q;
+    lag_before_q <= lag_now_q;
+  end
+
   for (genvar e = 0; e < 2; e++) begin : g_lane
     // Multiply by the conjugate of the earlier estimate
     // The term's rounding constant rides in the sum.
@@ -175,6 +195,45 @@ module ck_chest_antenna
         term_re[e] <= '0;
         term_im[e] <= '0;
       end
+    end
+
+    // Keep the exact neighbour products of the LS1 pass
+    // The phase sum multiplies twice the later estimate and carries its
+    // rounding constant, both of which come off here.
+    always_ff @(posedge clk) begin
+      near_re[e] <= near_valid[e] ? SPREAD_W'((sum_re[e] - $signed(TERM_ROUND)) >>> 1) : '0;
+      near_im[e] <= near_valid[e] ? SPREAD_W'((sum_im[e] - $signed(TERM_ROUND)) >>> 1) : '0;
+    end
+
+    // Correlate at a distance of two bins
+    ck_chest_dot #(
+        .NUM_TERMS(2),
+        .A_W      (EST_W),
+        .B_W      (EST_W),
+        .SUM_W    (SQUARE_W)
+    ) u_far_re (
+        .clk(clk),
+        .a  ('{lag_now_q[e].re, lag_now_q[e].im}),
+        .b  ('{lag_before_q[e].re, lag_before_q[e].im}),
+        .sum(far_sum_re[e])
+    );
+
+    ck_chest_dot #(
+        .NUM_TERMS(2),
+        .A_W      (EST_W),
+        .B_W      (EST_W),
+        .SUM_W    (SQUARE_W),
+        .NEGATE   (2'b10)
+    ) u_far_im (
+        .clk(clk),
+        .a  ('{lag_now_q[e].im, lag_now_q[e].re}),
+        .b  ('{lag_before_q[e].re, lag_before_q[e].im}),
+        .sum(far_sum_im[e])
+    );
+
+    always_ff @(posedge clk) begin
+      far_re[e] <= far_valid[e] ? SPREAD_W'(far_sum_re[e]) : '0;
+      far_im[e] <= far_valid[e] ? SPREAD_W'(far_sum_im[e]) : '0;
     end
 
     // Remove the phase slope
@@ -251,6 +310,8 @@ module ck_chest_antenna
         .in_re (lane_re),
         .in_im (lane_im),
         .coef  (coef[e]),
+        .keep_low (keep_low[e]),
+        .keep_high(keep_high[e]),
         .out_re(smooth_re[e]),
         .out_im(smooth_im[e])
     );
