@@ -67,7 +67,7 @@ async def evm_packet(dut, profile, antennas=1):
     model_values = np.array([symbol.values for symbol in packet.symbols])
     fixed_db, float_db, gap = evm_gap(model_values, ideal, sent.data, config.eq.out_scale)
     dut._log.info(f"{profile}: model EVM fixed {fixed_db:.2f} dB, float {float_db:.2f} dB, gap {gap:.2f} dB, "
-                  f"{len(landed)} NCO corrections")
+                  f"{len(landed)} NCO corrections, smoothing set {packet.estimate.smooth_set}")
 
     # Stream it and compare beats, strobes and results
     apb = await start(dut)
