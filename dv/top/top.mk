@@ -1,5 +1,5 @@
 # Receiver top level through its ports, on the small and large builds
-TOP_TB := --top ck_ofdm_rx_tb --src dv/top/ck_ofdm_rx_tb.sv --pythonpath dv/top --pythonpath dv/lib --pythonpath dv/model
+TOP_TB := --top ck_ofdm_rx_tb --src dv/top/ck_ofdm_rx_tb.sv --src dv/top/ck_ofdm_rx_cover.sv --pythonpath dv/top --pythonpath dv/lib --pythonpath dv/model
 TOP_MACROS := $(if $(wildcard dv/lib/macros.f),-f dv/lib/macros.f)
 TOP_small := -f rtl/ck_ofdm_rx_small.f $(TOP_MACROS) $(TOP_TB) --env CK_NUM_ANT=1
 TOP_large := -f rtl/ck_ofdm_rx_large.f $(TOP_MACROS) $(TOP_TB) --env CK_NUM_ANT=4
