@@ -13,9 +13,27 @@ COVERAGE_TEST_TIMEOUT ?= 900
 # that repeat per antenna run at four antennas under Verilator as well.
 COVERAGE_EXCLUDE ?= test-top-.*-large
 
-.PHONY: coverage
+# The cover points of the four-antenna build come from the simulator's runs of
+# its top-level tests, named here by their run folders.
+COVER_SIM_TESTS = $(filter test-top-%-large,$(TESTS))
+COVER_SIM_RUNS = $(subst -,_,$(patsubst test-%,%,$(COVER_SIM_TESTS)))
+
+.PHONY: coverage coverage-rtl coverage-points
+
+# Run line and branch coverage, the four-antenna top-level tests, then merge the cover points
+coverage:
+	@status=0; \
+	$(MAKE) --no-print-directory coverage-rtl || status=1; \
+	$(MAKE) --no-print-directory -k $(COVER_SIM_TESTS) || status=1; \
+	$(MAKE) --no-print-directory coverage-points || status=1; \
+	exit $$status
 
 # Run the simulation tests under Verilator, merge and report RTL coverage
-coverage:
+coverage-rtl:
 	$(PYTHON) scripts/coverage.py --build $(COVERAGE_BUILD) --jobs $(COVERAGE_JOBS) \
 	  --timeout $(COVERAGE_TEST_TIMEOUT) --build-timeout $(COVERAGE_BUILD_TIMEOUT) $(foreach pattern,$(COVERAGE_EXCLUDE),--exclude '$(pattern)')
+
+# Merge the cover point counts of both simulators and check them against the waivers
+coverage-points:
+	$(PYTHON) scripts/cover_points.py --coverage $(COVERAGE_BUILD) --sim $(BUILD)/sim \
+	  --waivers dv/top/cover_waivers.txt $(foreach run,$(COVER_SIM_RUNS),--sim-run $(run))

@@ -345,7 +345,8 @@ def report(data_files, other_files, models, build, root):
     )
     emit(f"{'target':34s} {'':13s} {TARGET_LINES:6.1f}% {'':13s} {TARGET_BRANCHES:6.1f}%")
     met = line_percent >= TARGET_LINES and branch_percent >= TARGET_BRANCHES
-    emit(f"coverage target {'met' if met else 'MISSED'}: lines {line_percent:.1f}%, branches {branch_percent:.1f}%")
+    emit(f"line and branch target {'met' if met else 'MISSED'}: lines {line_percent:.1f}%, "
+         f"branches {branch_percent:.1f}%")
     for rule in exclusions:
         emit(f"excluded by {rule['label']} ({rule['kind']} {rule['text']}): {len(rule['used'])} lines")
 

@@ -22,6 +22,7 @@ MAKE_SETTINGS = ["VM_TRACE=0", "OPT_FAST=-O1", "OPT_SLOW=-O0"]
 VERILATOR_FLAGS = [
     "-fno-inline",
     "--coverage-line",
+    "--coverage-user",
     "--assert",
     "--timing",
     "--timescale",

@@ -11,7 +11,9 @@ import time
 SIM_LINE = re.compile(r"^(?:sim: )?([\w.-]+): (\d+) passed, (\d+) failed(?:, (\d+) known)?\b")
 PYTEST_LINE = re.compile(r"^=+ (.*) in [0-9.]+s.*=+$")
 MUTANT_LINE = re.compile(r"^mutants: (\d+) killed, (\d+) survived, (\d+) not run$")
-COVERAGE_LINE = re.compile(r"^.*coverage target (met|MISSED): lines ([0-9.]+)%, branches ([0-9.]+)%")
+COVERAGE_LINE = re.compile(
+    r"^coverage target (met|MISSED): lines ([0-9.]+)%, branches ([0-9.]+)%, cover points (\d+) of (\d+) hit, (\d+) waived"
+)
 KNOWN_FAILURES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv", "known_failures.txt")
 
 
@@ -92,7 +94,10 @@ def main():
     begin = time.time()
 
     # Run every step side by side
-    results = run_together(["lint", "elab", "test", "formal", "mutants", "coverage"], jobs, folder)
+    results = run_together(["lint", "elab", "test", "formal", "mutants", "coverage-rtl"], jobs, folder)
+
+    # Merge the cover points once both simulators' runs are done
+    results.update(run_together(["coverage-points"], jobs, folder))
 
     # Lint and elaboration count one check per target
     for target in ("lint", "elab"):
@@ -135,8 +140,10 @@ def main():
         print("checks: mutant run failed or printed no summary", flush=True)
         failed += 1
 
-    # Line and branch coverage against the target
-    status, lines = results["coverage"]
+    # Line and branch coverage and the cover points against the target
+    rtl_status, _ = results["coverage-rtl"]
+    status, lines = results["coverage-points"]
+    status = status or rtl_status
     summary = [COVERAGE_LINE.match(line) for line in lines]
     summary = [match for match in summary if match]
     if status == 0 and summary and summary[-1].group(1) == "met":
