@@ -50,6 +50,9 @@ module ck_ofdm_rx_cover
 
   localparam int unsigned NUM_ANT = CFG.num_ant;
 
+  // Judge a stall this many cycles after it ends, since the drop it causes can come later
+  localparam int unsigned STALL_SETTLE = 8;
+
   // Stall bounds of the interface specification, from any start
   localparam int unsigned STALL_BOUND_CP64 = 374;
   localparam int unsigned STALL_BOUND_CP128 = 438;
@@ -158,6 +161,10 @@ module ck_ofdm_rx_cover
   logic                             stall_dropped;
   logic                             stall_cp_long;
   logic                             measuring;
+  int unsigned                      bound_pending;
+  logic                             bound_cp_long;
+  int unsigned                      since_stall;
+  logic            [           1:0] switch_delay;
   longint unsigned                  energy           [   NUM_ANT];
 
   logic                             counting;
@@ -171,6 +178,7 @@ module ck_ofdm_rx_cover
   logic            [   MAX_ANT-1:0] passed_mask;
   logic                             version_moved;
   logic                             stall_ends;
+  logic                             stall_drop;
   int unsigned                      stall_bound;
   logic                             dead_active;
   logic            [           1:0] abandon_plateau;
@@ -255,6 +263,7 @@ module ck_ofdm_rx_cover
       win_tag.nco_ver != last_ver[win_tag.pkt];
   assign stall_bound = stall_cp_long ? STALL_BOUND_CP128 : STALL_BOUND_CP64;
   assign stall_ends = m_axis_tready && stall_run >= stall_bound && stall_seen_valid && !stall_dropped;
+  assign stall_drop = out_drop && (stall_run != 0 || since_stall < STALL_SETTLE);
 
   // Decide every point
   always_comb begin
@@ -291,13 +300,13 @@ module ck_ofdm_rx_cover
 
     // Back-to-back packets
     hit[BACK_TO_BACK_SWITCH] = det_freeze && |framing;
-    hit[BACK_TO_BACK_NEW_SETTINGS] = passed && framing[!cur_pkt] && ctx_slots[0] != ctx_slots[1];
+    hit[BACK_TO_BACK_NEW_SETTINGS] = switch_delay[1] && ctx_slots[0] != ctx_slots[1];
 
     // Stalls and drops
-    hit[STALL_AT_BOUND_CP64] = stall_ends && !stall_cp_long;
-    hit[STALL_AT_BOUND_CP128] = stall_ends && stall_cp_long;
-    hit[DROP_STALL_CP64] = out_drop && !m_axis_tready && !stall_cp_long;
-    hit[DROP_STALL_CP128] = out_drop && !m_axis_tready && stall_cp_long;
+    hit[STALL_AT_BOUND_CP64] = bound_pending == 1 && !out_drop && !bound_cp_long;
+    hit[STALL_AT_BOUND_CP128] = bound_pending == 1 && !out_drop && bound_cp_long;
+    hit[DROP_STALL_CP64] = stall_drop && !stall_cp_long;
+    hit[DROP_STALL_CP128] = stall_drop && stall_cp_long;
     hit[DROP_DISABLE] = prev_enable && !enable && stream_open;
     hit[DROP_RESET] = reset_arrives && stream_open;
 
@@ -359,7 +368,23 @@ module ck_ofdm_rx_cover
       stall_seen_valid <= 1'b0;
       stall_dropped <= 1'b0;
       stall_cp_long <= 1'b0;
+      bound_pending <= 0;
+      bound_cp_long <= 1'b0;
+      since_stall <= STALL_SETTLE;
     end else begin
+      if (stall_ends) begin
+        bound_pending <= STALL_SETTLE;
+        bound_cp_long <= stall_cp_long;
+      end else if (out_drop) begin
+        bound_pending <= 0;
+      end else if (bound_pending != 0) begin
+        bound_pending <= bound_pending - 1;
+      end
+      if (stall_run != 0 && m_axis_tready) begin
+        since_stall <= 0;
+      end else if (since_stall < STALL_SETTLE) begin
+        since_stall <= since_stall + 1;
+      end
       if (beat_taken && m_axis_tuser[0]) stream_open <= 1'b1;
       if (beat_taken && (m_axis_tuser[1] || m_axis_tuser[2])) stream_open <= 1'b0;
       if (passed) stall_cp_long <= passed_cp_long;
@@ -377,6 +402,7 @@ module ck_ofdm_rx_cover
 
   // Track the packets being framed and their NCO versions
   always @(posedge clk) begin
+    switch_delay <= {switch_delay[0], rst_n && det_freeze && |framing};
     if (!rst_n || seq_abort) begin
       framing <= '0;
     end else begin
