@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 import top_packets as tp
 from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, reset, start, unpack_lanes
 from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, STATE_RUN, STATE_SEARCH, check_strobes,
-                         collect_beats, configure, fail_on_beats, model_tables, packets_entered,
+                         collect_beats, configure, fail_on_beats, model_tables, packets_entered, release_reset,
                          reset_alone_then_mid_packet, run_and_check, run_with_commit_after_trigger, setting_words,
                          strobe_rises, wait_beats)
 
@@ -342,6 +342,89 @@ async def enable_cleared_mid_packet(dut):
     await apb.write_ok(REGS.REG_CTRL, REGS.CTRL_ENABLE)
     run_id = await runner.run(tp.stimulus(second, BUILD_MASK))
     await collect_beats(dut, runner, run_id, expected.beats, second.shape[1] // 2, "after disable")
+    await check_assertions(dut)
+
+
+@cocotb.test()
+async def enable_cleared_in_acquisition_and_fine_search(dut):
+    """Clearing enable in acquisition and in fine search releases the gain, returns to idle and loses no later packet."""
+    tables = model_tables()
+    config = tp.settings(NUM_ANT, num_data=3)
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    runner = Runner(dut, "disable-acquire")
+    streamed = 0
+
+    # Clear enable once the sequencer shows each state, then enable again
+    for index, (code, name) in enumerate(((2, "acquisition"), (3, "fine search"))):
+        packet = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/disable-acquire", packet=index + 1))
+        valid, pairs = tp.stimulus(packet, BUILD_MASK)
+        run_id = await runner.run((valid, pairs))
+        for _ in range(len(valid)):
+            state = await apb.read_ok(REGS.REG_STATE)
+            if state >> REGS.STATE_SEQ_SHIFT == code:
+                break
+        else:
+            assert False, f"disable in {name}: STATE never showed state {code}"
+        await apb.write_ok(REGS.REG_CTRL, 0)
+        await ClockCycles(dut.clk, QUIET_CYCLES)
+        state = await apb.read_ok(REGS.REG_STATE)
+        assert state == 0, f"disable in {name}: STATE {state:#x}, expected idle"
+        while not int(dut.stim_done.value):
+            await ClockCycles(dut.clk, 64)
+        assert not runner.beats(run_id), f"disable in {name}: beats came out of a packet disabled before its decision"
+        check_strobes(runner.events(run_id), 1, 1, f"disable in {name}")
+        dut._log.info(f"disable in {name}: gain released, STATE idle, no beat")
+        streamed += 2 * len(valid)
+        await apb.write_ok(REGS.REG_CTRL, REGS.CTRL_ENABLE)
+
+    # Receive a fresh packet
+    after = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/disable-acquire", packet=3, tail=300))
+    expected = tp.expected_single(np.concatenate([np.zeros((NUM_ANT, streamed), after.dtype), after], axis=1),
+                                  tables, config)
+    assert expected.packets and expected.packets[0].decision.ok, "the model did not receive the packet after the disables"
+    run_id = await runner.run(tp.stimulus(after, BUILD_MASK))
+    await collect_beats(dut, runner, run_id, expected.beats, after.shape[1] // 2, "after disable in fine search")
+    await check_assertions(dut)
+
+
+@cocotb.test()
+async def reset_mid_acquisition_and_fine_search(dut):
+    """A reset in acquisition and in fine search silences the receiver, and a packet after it matches the model."""
+    tables = model_tables()
+    config = tp.settings(NUM_ANT, num_data=3)
+    apb = await start(dut)
+    runner = Runner(dut, "reset-acquire")
+
+    # Reset once the sequencer shows each state
+    for index, (code, name) in enumerate(((2, "acquisition"), (3, "fine search"))):
+        await configure(dut, apb, tables, config)
+        packet = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/reset-acquire", packet=index + 1))
+        run_id = await runner.run(tp.stimulus(packet, BUILD_MASK))
+        for _ in range(packet.shape[1]):
+            state = await apb.read_ok(REGS.REG_STATE)
+            if state >> REGS.STATE_SEQ_SHIFT == code:
+                break
+        else:
+            assert False, f"reset in {name}: STATE never showed state {code}"
+        _, release_cycle = await release_reset(dut)
+        for address in (REGS.REG_CTRL, REGS.REG_STATE, REGS.REG_STATUS):
+            value = await apb.read_ok(address)
+            assert value == 0, f"reset in {name}: {address:#05x} reads {value:#x} after reset"
+        while not int(dut.stim_done.value):
+            await ClockCycles(dut.clk, 64)
+        await ClockCycles(dut.clk, QUIET_CYCLES)
+        events = [e for e in runner.events(run_id) if e[0] > release_cycle]
+        assert not runner.beats(run_id), f"reset in {name}: beats came out of a packet reset before its decision"
+        assert not events, f"reset in {name}: strobes after reset with the receiver disabled: {events}"
+        dut._log.info(f"reset in {name}: nothing left after reset")
+
+    # Reset once more so that the next packet starts at sample 0, then receive it
+    await release_reset(dut)
+    after = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/reset-acquire", packet=3, tail=300))
+    expected = tp.expected_single(after, tables, config)
+    await configure(dut, apb, tables, config)
+    await run_and_check(dut, apb, runner, after, expected, "after reset in fine search")
     await check_assertions(dut)
 
 
