@@ -16,7 +16,7 @@ include dv/model/measure.mk
 include dv/coverage.mk
 TESTS += $(FORMAL_SVA_TESTS)
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants synth clean $(TESTS)
+.PHONY: all ci lint lint-verilator lint-slang test test-ci elab mutants synth clean $(TESTS)
 
 all: lint test elab
 
@@ -51,6 +51,11 @@ elab:
 	done
 
 test: $(TESTS)
+
+# CI takes the one-antenna top-level tests' results from their Verilator runs in
+# make coverage-rtl, which also measure coverage, and runs the rest here
+TOP_VERILATOR_TESTS = $(filter test-top-%-small,$(TESTS))
+test-ci: $(filter-out $(TOP_VERILATOR_TESTS),$(TESTS))
 
 # Run the drawn mutants of every unit whose tests are in CI
 mutants:

@@ -9,9 +9,10 @@ COVERAGE_BUILD_TIMEOUT ?= 3600
 COVERAGE_TEST_TIMEOUT ?= 900
 
 # The four-antenna top takes over 2,000 s of CPU to build under Verilator, so
-# its top-level tests run in the simulator only. The unit tests of the units
-# that repeat per antenna run at four antennas under Verilator as well.
-COVERAGE_EXCLUDE ?= test-top-.*-large
+# its top-level tests run in the simulator only. The unit tests whose models
+# take minutes to build run in the simulator only as well, because the
+# one-antenna top level reaches all but about one percent of their lines.
+COVERAGE_EXCLUDE ?= test-top-.*-large test-chest test-detect test-timing test-pilot-track test-fft test-equalize test-common
 
 # The cover points of the four-antenna build come from the simulator's runs of
 # its top-level tests, named here by their run folders.
@@ -31,7 +32,8 @@ coverage:
 # Run the simulation tests under Verilator, merge and report RTL coverage
 coverage-rtl:
 	$(PYTHON) scripts/coverage.py --build $(COVERAGE_BUILD) --jobs $(COVERAGE_JOBS) \
-	  --timeout $(COVERAGE_TEST_TIMEOUT) --build-timeout $(COVERAGE_BUILD_TIMEOUT) $(foreach pattern,$(COVERAGE_EXCLUDE),--exclude '$(pattern)')
+	  --timeout $(COVERAGE_TEST_TIMEOUT) --build-timeout $(COVERAGE_BUILD_TIMEOUT) $(foreach pattern,$(COVERAGE_EXCLUDE),--exclude '$(pattern)') \
+	  --report-results 'test-top-.*-small'
 
 # Merge the cover point counts of both simulators and check them against the waivers
 coverage-points:

@@ -21,6 +21,7 @@ import coverage_sim  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent
 SIM_SCRIPT = "scripts/coverage_sim.py"
+RESULT_LINE = re.compile(r"^coverage-sim: [\w.-]+: (\d+) passed, (\d+) failed, (\d+) known$")
 
 # Open the whole design to cocotb only where a test walks the hierarchy below its testbench.
 # Full VPI access triples the generated C++ and its compile time.
@@ -57,6 +58,8 @@ def parse_args():
     parser.add_argument("--exclude", action="append", default=[], help="leave out make targets matching this pattern")
     parser.add_argument("--skip-run", action="append", default=[],
                         help="leave out the simulations whose run name matches this pattern")
+    parser.add_argument("--report-results", action="append", default=[],
+                        help="print the test counts of the runs of make targets matching this pattern")
     parser.add_argument("--report-only", action="store_true", help="merge and report the data already in --build")
     return parser.parse_args()
 
@@ -316,6 +319,23 @@ def summarize_tests(tests, skipped_targets):
     return passed, failed
 
 
+def report_results(tests, patterns):
+    # Print each run's counts in the simulator runner's form, so a closing count can take them
+    for job in tests:
+        if not any(re.fullmatch(pattern, job.target) for pattern in patterns):
+            continue
+        counts = None
+        if job.log.exists():
+            for line in job.log.read_text(errors="replace").splitlines():
+                match = RESULT_LINE.match(line)
+                if match:
+                    counts = match.groups()
+        if job.state != "passed" and (counts is None or counts[1] == "0"):
+            counts = (counts or ("0", "0", "0"))[0], "1", (counts or ("0", "0", "0"))[2]
+        passed, failed, known = counts or ("0", "1", "0")
+        print(f"verilator: {job.name}: {passed} passed, {failed} failed, {known} known", flush=True)
+
+
 def stop(signum, frame):
     raise KeyboardInterrupt
 
@@ -363,6 +383,7 @@ def main():
             os.close(handle)
             jobserver.unlink()
         passed, failed = summarize_tests(tests, skipped_targets)
+        report_results(tests, args.report_results)
         history.update({job.key: round(job.seconds, 1) for job in jobs.values() if job.state == "passed"})
         history_path.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
     else:

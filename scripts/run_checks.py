@@ -8,7 +8,7 @@ import subprocess
 import sys
 import time
 
-SIM_LINE = re.compile(r"^(?:sim: )?([\w.-]+): (\d+) passed, (\d+) failed(?:, (\d+) known)?\b")
+SIM_LINE = re.compile(r"^(?:sim: |verilator: )?([\w.-]+): (\d+) passed, (\d+) failed(?:, (\d+) known)?\b")
 PYTEST_LINE = re.compile(r"^=+ (.*) in [0-9.]+s.*=+$")
 MUTANT_LINE = re.compile(r"^mutants: (\d+) killed, (\d+) survived, (\d+) not run$")
 COVERAGE_LINE = re.compile(
@@ -94,7 +94,7 @@ def main():
     begin = time.time()
 
     # Run every step side by side
-    results = run_together(["lint", "elab", "test", "formal", "mutants", "coverage-rtl"], jobs, folder)
+    results = run_together(["lint", "elab", "test-ci", "formal", "mutants", "coverage-rtl"], jobs, folder)
 
     # Merge the cover points once both simulators' runs are done
     results.update(run_together(["coverage-points"], jobs, folder))
@@ -107,9 +107,13 @@ def main():
         else:
             failed += 1
 
-    # Tests count their own cases
-    status, lines = results["test"]
-    test_passed, test_failed, test_known = count_tests(lines)
+    # Tests count their own cases, the one-antenna top-level ones from their Verilator runs
+    status, lines = results["test-ci"]
+    rtl_lines = [line for line in results["coverage-rtl"][1] if line.startswith("verilator: ")]
+    test_passed, test_failed, test_known = count_tests(lines + rtl_lines)
+    if not rtl_lines:
+        print("checks: the coverage run reported no one-antenna top-level result", flush=True)
+        test_failed += 1
     if status != 0 and test_failed == 0:
         test_failed = 1
     if test_passed + test_failed + test_known == 0:

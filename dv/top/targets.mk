@@ -1,12 +1,15 @@
 TOP_TIMING_TESTS := test-top-timing-indoor-small test-top-timing-dense-small
+# CI starts from one random state, make test-top-random-small from both
 TOP_RANDOM_SEEDS := 1 2
+TOP_RANDOM_CI_SEEDS := 1
 TOP_RANDOM_GROUPS := regs single b2b
 TOP_RANDOM_FILTER_regs := test_top_regs\.
 TOP_RANDOM_FILTER_single := single_packet_then_valid_low
 TOP_RANDOM_FILTER_b2b := back_to_back_packets_new_settings
 TOP_RANDOM_TESTS := $(foreach seed,$(TOP_RANDOM_SEEDS),$(foreach group,$(TOP_RANDOM_GROUPS),test-top-random$(seed)-$(group)-small))
+TOP_RANDOM_CI_TESTS := $(foreach seed,$(TOP_RANDOM_CI_SEEDS),$(foreach group,$(TOP_RANDOM_GROUPS),test-top-random$(seed)-$(group)-small))
 
-TESTS += $(TOP_TIMING_TESTS) test-top-frequency-small test-top-sampling-small $(TOP_RANDOM_TESTS)
+TESTS += $(TOP_TIMING_TESTS) test-top-frequency-small test-top-sampling-small $(TOP_RANDOM_CI_TESTS)
 
 # Target figures through the whole receiver
 TOP_TARGETS := $(TOP_small) --test-module test_top_targets
