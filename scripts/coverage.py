@@ -56,8 +56,6 @@ def parse_args():
     parser.add_argument("--build-timeout", type=int, default=1200, help="seconds allowed to one model build")
     parser.add_argument("--only", action="append", default=[], help="run only these make targets")
     parser.add_argument("--exclude", action="append", default=[], help="leave out make targets matching this pattern")
-    parser.add_argument("--skip-run", action="append", default=[],
-                        help="leave out the simulations whose run name matches this pattern")
     parser.add_argument("--report-results", action="append", default=[],
                         help="print the test counts of the runs of make targets matching this pattern")
     parser.add_argument("--report-only", action="store_true", help="merge and report the data already in --build")
@@ -121,11 +119,10 @@ def recipe(target, build, sim_run):
     return [line for line in lines if line.strip()]
 
 
-def plan(targets, build, sim_run, history, skip_runs=()):
+def plan(targets, build, sim_run, history):
     jobs = {}
     tests = []
     skipped = []
-    left_out = []
     for target in targets:
         lines = recipe(target, build, sim_run)
         if not any(SIM_SCRIPT in line for line in lines):
@@ -140,9 +137,6 @@ def plan(targets, build, sim_run, history, skip_runs=()):
                 words = shlex.split(line)
                 position = next(i for i, word in enumerate(words) if word.endswith(SIM_SCRIPT))
                 args = coverage_sim.parse_args(words[position + 1 :])
-                if any(re.fullmatch(pattern, args.name) for pattern in skip_runs):
-                    left_out.append(args.name)
-                    continue
                 if args.test_module and args.top in FULL_PUBLIC_TOPS:
                     words.append("--public=all")
                     args.public = "all"
@@ -194,8 +188,6 @@ def plan(targets, build, sim_run, history, skip_runs=()):
 
     for job in jobs.values():
         rank(job)
-    if left_out:
-        log(f"{len(left_out)} runs left out by --skip-run: {' '.join(left_out)}")
     return jobs, tests, skipped
 
 
@@ -370,7 +362,7 @@ def main():
         targets = [target for target in targets if target not in excluded]
     history_path = build / "durations.json"
     history = json.loads(history_path.read_text()) if history_path.exists() else {}
-    jobs, tests, skipped_targets = plan(targets, build, sim_run, history, args.skip_run)
+    jobs, tests, skipped_targets = plan(targets, build, sim_run, history)
     builds = [job for job in jobs.values() if job.kind == "build"]
     log(f"{len(tests)} tests in {len(targets) - len(skipped_targets)} targets, {len(builds)} models, {args.jobs} slots")
 
