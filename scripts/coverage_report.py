@@ -191,11 +191,10 @@ def analyse(points, root, exclusions):
             branch_hits[source][branch] += count
             branch_bodies[source][branch] = min(body)
 
-    # Refuse rules that no longer remove any coverage point
+    # Note the rules that remove no coverage point of this run's models
+    # CI leaves out the unit models that take minutes to build, and some rules cover only their points.
     for rule in exclusions:
         rule["used"] = sorted(item for item in rule["lines"] if item in used)
-        if not rule["used"]:
-            raise CoverageError(f"exclusion {rule['label']} ({rule['kind']} {rule['text']}) covers no coverage point")
     return line_hits, branch_hits, branch_bodies, kept, excluded
 
 
@@ -348,7 +347,8 @@ def report(data_files, other_files, models, build, root):
     emit(f"line and branch target {'met' if met else 'MISSED'}: lines {line_percent:.1f}%, "
          f"branches {branch_percent:.1f}%")
     for rule in exclusions:
-        emit(f"excluded by {rule['label']} ({rule['kind']} {rule['text']}): {len(rule['used'])} lines")
+        unused = "" if rule["used"] else ", no model of this run has a coverage point there"
+        emit(f"excluded by {rule['label']} ({rule['kind']} {rule['text']}): {len(rule['used'])} lines{unused}")
 
     # List the largest uncovered blocks and the missed branches of each file
     details = ["", "Largest uncovered blocks and missed branches ('r' marks a return that Verilator never counts)"]
