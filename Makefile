@@ -52,10 +52,8 @@ elab:
 
 test: $(TESTS)
 
-# CI takes the one-antenna top-level tests' results from their Verilator runs in
-# make coverage-rtl, which also measure coverage, and runs the rest here
-TOP_VERILATOR_TESTS = $(filter test-top-%-small,$(TESTS))
-test-ci: $(filter-out $(TOP_VERILATOR_TESTS),$(TESTS))
+# Run the tests that CI does not take from make coverage-rtl
+test-ci: $(filter-out $(CI_VERILATOR_TESTS),$(TESTS))
 
 # Run the drawn mutants of every unit whose tests are in CI
 mutants:

@@ -14,6 +14,10 @@ COVERAGE_TEST_TIMEOUT ?= 900
 # one-antenna top level reaches all but about one percent of their lines.
 COVERAGE_EXCLUDE ?= test-top-.*-large test-chest test-detect test-timing test-pilot-track test-fft test-equalize test-common
 
+# CI takes the results of these tests from their Verilator runs, which also
+# measure coverage, and does not run them in the simulator
+CI_VERILATOR_TESTS = $(filter test-top-%-small,$(TESTS)) test-derotate test-framer test-input test-out-buffer test-regs
+
 # The cover points of the four-antenna build come from the simulator's runs of
 # its top-level tests, named here by their run folders.
 COVER_SIM_TESTS = $(filter test-top-%-large,$(TESTS))
@@ -33,7 +37,7 @@ coverage:
 coverage-rtl:
 	$(PYTHON) scripts/coverage.py --build $(COVERAGE_BUILD) --jobs $(COVERAGE_JOBS) \
 	  --timeout $(COVERAGE_TEST_TIMEOUT) --build-timeout $(COVERAGE_BUILD_TIMEOUT) $(foreach pattern,$(COVERAGE_EXCLUDE),--exclude '$(pattern)') \
-	  --report-results 'test-top-.*-small'
+	  $(foreach target,$(CI_VERILATOR_TESTS),--report-results '$(target)')
 
 # Merge the cover point counts of both simulators and check them against the waivers
 coverage-points:

@@ -107,12 +107,12 @@ def main():
         else:
             failed += 1
 
-    # Tests count their own cases, the one-antenna top-level ones from their Verilator runs
+    # Tests count their own cases, those of make coverage-rtl from their Verilator runs
     status, lines = results["test-ci"]
     rtl_lines = [line for line in results["coverage-rtl"][1] if line.startswith("verilator: ")]
     test_passed, test_failed, test_known = count_tests(lines + rtl_lines)
     if not rtl_lines:
-        print("checks: the coverage run reported no one-antenna top-level result", flush=True)
+        print("checks: the coverage run reported no test result", flush=True)
         test_failed += 1
     if status != 0 and test_failed == 0:
         test_failed = 1
