@@ -1,8 +1,11 @@
 # Receiver top level through its ports, on the small and large builds
-TOP_TB := --top ck_ofdm_rx_tb --src dv/top/ck_ofdm_rx_tb.sv --src dv/top/ck_ofdm_rx_cover.sv --pythonpath dv/top --pythonpath dv/lib --pythonpath dv/model
+TOP_TB := --top ck_ofdm_rx_tb --src dv/top/ck_ofdm_rx_tb.sv --pythonpath dv/top --pythonpath dv/lib --pythonpath dv/model
 TOP_MACROS := $(if $(wildcard dv/lib/macros.f),-f dv/lib/macros.f)
-TOP_small := -f rtl/ck_ofdm_rx_small.f $(TOP_MACROS) $(TOP_TB) --env CK_NUM_ANT=1
-TOP_large := -f rtl/ck_ofdm_rx_large.f $(TOP_MACROS) $(TOP_TB) --env CK_NUM_ANT=4
+
+# The cover points watch the RTL's inner signals, so only RTL runs bind them
+TOP_COVER := --src dv/top/ck_ofdm_rx_cover.sv
+TOP_small := -f rtl/ck_ofdm_rx_small.f $(TOP_MACROS) $(TOP_TB) $(TOP_COVER) --env CK_NUM_ANT=1
+TOP_large := -f rtl/ck_ofdm_rx_large.f $(TOP_MACROS) $(TOP_TB) $(TOP_COVER) --env CK_NUM_ANT=4
 
 # Define test-top-NAME-BUILD running the tests of one module that match a filter, listed in
 # TESTS or in the list named by the fifth argument
