@@ -16,7 +16,7 @@ include dv/model/measure.mk
 include dv/coverage.mk
 TESTS += $(FORMAL_SVA_TESTS)
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants synth clean $(TESTS)
+.PHONY: all ci lint lint-verilator lint-slang test test-ci elab mutants synth clean $(TESTS)
 
 all: lint test elab
 
@@ -51,6 +51,9 @@ elab:
 	done
 
 test: $(TESTS)
+
+# Run the tests that CI does not take from make coverage-rtl
+test-ci: $(filter-out $(CI_VERILATOR_TESTS),$(TESTS))
 
 # Run the drawn mutants of every unit whose tests are in CI
 mutants:

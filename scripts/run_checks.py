@@ -8,10 +8,12 @@ import subprocess
 import sys
 import time
 
-SIM_LINE = re.compile(r"^(?:sim: )?([\w.-]+): (\d+) passed, (\d+) failed(?:, (\d+) known)?\b")
+SIM_LINE = re.compile(r"^(?:sim: |verilator: )?([\w.-]+): (\d+) passed, (\d+) failed(?:, (\d+) known)?\b")
 PYTEST_LINE = re.compile(r"^=+ (.*) in [0-9.]+s.*=+$")
 MUTANT_LINE = re.compile(r"^mutants: (\d+) killed, (\d+) survived, (\d+) not run$")
-COVERAGE_LINE = re.compile(r"^.*coverage target (met|MISSED): lines ([0-9.]+)%, branches ([0-9.]+)%")
+COVERAGE_LINE = re.compile(
+    r"^coverage target (met|MISSED): lines ([0-9.]+)%, branches ([0-9.]+)%, cover points (\d+) of (\d+) hit, (\d+) waived"
+)
 KNOWN_FAILURES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv", "known_failures.txt")
 
 
@@ -92,7 +94,10 @@ def main():
     begin = time.time()
 
     # Run every step side by side
-    results = run_together(["lint", "elab", "test", "formal", "mutants", "coverage"], jobs, folder)
+    results = run_together(["lint", "elab", "test-ci", "formal", "mutants", "coverage-rtl"], jobs, folder)
+
+    # Merge the cover points once both simulators' runs are done
+    results.update(run_together(["coverage-points"], jobs, folder))
 
     # Lint and elaboration count one check per target
     for target in ("lint", "elab"):
@@ -102,9 +107,13 @@ def main():
         else:
             failed += 1
 
-    # Tests count their own cases
-    status, lines = results["test"]
-    test_passed, test_failed, test_known = count_tests(lines)
+    # Tests count their own cases, those of make coverage-rtl from their Verilator runs
+    status, lines = results["test-ci"]
+    rtl_lines = [line for line in results["coverage-rtl"][1] if line.startswith("verilator: ")]
+    test_passed, test_failed, test_known = count_tests(lines + rtl_lines)
+    if not rtl_lines:
+        print("checks: the coverage run reported no test result", flush=True)
+        test_failed += 1
     if status != 0 and test_failed == 0:
         test_failed = 1
     if test_passed + test_failed + test_known == 0:
@@ -135,8 +144,10 @@ def main():
         print("checks: mutant run failed or printed no summary", flush=True)
         failed += 1
 
-    # Line and branch coverage against the target
-    status, lines = results["coverage"]
+    # Line and branch coverage and the cover points against the target
+    rtl_status, _ = results["coverage-rtl"]
+    status, lines = results["coverage-points"]
+    status = status or rtl_status
     summary = [COVERAGE_LINE.match(line) for line in lines]
     summary = [match for match in summary if match]
     if status == 0 and summary and summary[-1].group(1) == "met":
