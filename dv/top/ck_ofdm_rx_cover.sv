@@ -44,8 +44,10 @@ module ck_ofdm_rx_cover
     input logic                          regs_commit,
     input logic                          regs_staged_ok,
     input logic                          regs_enable_refused,
-    input logic            [        8:0] regs_status_event,
-    input logic            [       11:0] regs_counter_event
+    input logic            [        9:0] regs_status_event,
+    input logic            [       11:0] regs_counter_event,
+    input logic                          chest_done,
+    input logic            [        1:0] chest_set
 );
 
   localparam int unsigned NUM_ANT = CFG.num_ant;
@@ -120,12 +122,14 @@ module ck_ofdm_rx_cover
     STATUS_PKT_DONE,
     STATUS_FALSE_TRIG,
     STATUS_DETECT,
+    STATUS_ALIGN_OVERRUN,
     COUNT_DETECT,
     COUNT_FALSE_TRIG,
     COUNT_SYNC_FAIL,
     COUNT_PACKET,
     COUNT_DROP,
     COUNT_MISMATCH,
+    COUNT_ALIGN_OVERRUN,
     COUNT_SATURATED_ANT0,
     COUNT_SATURATED_ANT1,
     COUNT_SATURATED_ANT2,
@@ -140,6 +144,9 @@ module ck_ofdm_rx_cover
     MASK_TWO,
     MASK_ONE,
     DEAD_ANTENNA_ACTIVE,
+    SMOOTH_SET0,
+    SMOOTH_SET1,
+    SMOOTH_SET2,
     NUM_POINTS
   } point_e;
 
@@ -325,8 +332,8 @@ module ck_ofdm_rx_cover
     end
 
     // Status bits and counters
-    for (int b = 0; b < 9; b++) hit[STATUS_CFG_ERR+b] = regs_status_event[b];
-    for (int n = 0; n < 6; n++) hit[COUNT_DETECT+n] = regs_counter_event[n];
+    for (int b = 0; b < 10; b++) hit[STATUS_CFG_ERR+b] = regs_status_event[b];
+    for (int n = 0; n < 7; n++) hit[COUNT_DETECT+n] = regs_counter_event[n];
     for (int a = 0; a < MAX_ANT; a++) hit[COUNT_SATURATED_ANT0+a] = regs_counter_event[8+a];
 
     // Register errors
@@ -342,6 +349,11 @@ module ck_ofdm_rx_cover
     hit[MASK_TWO] = passed && antennas(passed_mask) == 2;
     hit[MASK_ONE] = passed && antennas(passed_mask) == 1 && NUM_ANT > 1;
     hit[DEAD_ANTENNA_ACTIVE] = passed && dead_active;
+
+    // Smoothing set of each estimate
+    hit[SMOOTH_SET0] = chest_done && chest_set == 2'd0;
+    hit[SMOOTH_SET1] = chest_done && chest_set == 2'd1;
+    hit[SMOOTH_SET2] = chest_done && chest_set == 2'd2;
 
     hit &= applies;
   end
@@ -519,11 +531,13 @@ bind ck_ofdm_rx ck_ofdm_rx_cover #(
     .regs_access        (u_regs.access),
     .regs_write         (u_regs.apb_req.pwrite),
     .regs_mapped        (u_regs.mapped),
-    .regs_read_only     (u_regs.is_read_only),
+    .regs_read_only     (u_regs.read_only),
     .regs_table_refused (u_regs.table_refused),
-    .regs_commit        (u_regs.commit_request),
-    .regs_staged_ok     (u_regs.staged_ok),
-    .regs_enable_refused(u_regs.enable_request && !u_regs.pilots_ok_q),
-    .regs_status_event  (u_regs.status_event),
-    .regs_counter_event (12'(u_regs.counter_event))
+    .regs_commit        (u_regs.u_settings.commit_request),
+    .regs_staged_ok     (u_regs.u_settings.staged_ok),
+    .regs_enable_refused(u_regs.u_settings.enable_request && !u_regs.pilots_ok),
+    .regs_status_event  (u_regs.u_report.status_event),
+    .regs_counter_event (12'(u_regs.u_report.counter_event)),
+    .chest_done         (chest_done),
+    .chest_set          (2'(chest_set))
 );
