@@ -33,6 +33,8 @@ module ck_framer_sva_tb;
   ck_tag_t win_tag;
   logic pkt_done;
   logic pkt_done_pkt;
+  logic [1:0] cut;
+  logic [1:0][SYM_CNT_W-1:0] cut_data;
 
   initial begin
     clk = 1'b0;
@@ -66,7 +68,9 @@ module ck_framer_sva_tb;
       .win_data        (win_data),
       .win_tag         (win_tag),
       .pkt_done        (pkt_done),
-      .pkt_done_pkt    (pkt_done_pkt)
+      .pkt_done_pkt    (pkt_done_pkt),
+      .cut             (cut),
+      .cut_data        (cut_data)
   );
 
   ck_framer_sva u_sva (.*);
@@ -136,6 +140,17 @@ module ck_framer_sva_tb;
     @(posedge clk);
   endtask
 
+  // Wait for the other packet bit to have at most its last window left
+  // A decision waits behind the other packet's windows while the write side moves on, so an
+  // early one, or one far behind the write side, would reach the framer's cut, which the
+  // checker leaves out.
+  task automatic wait_nearly_free(input logic packet);
+    while (u_sva.live[packet]
+        && u_sva.issued[packet] < (SYM_CNT_W + 2)'(ctx_slots[packet].num_data) + 1) begin
+      @(posedge clk);
+    end
+  endtask
+
   initial begin
     logic packet;
     rst_n = 1'b0;
@@ -154,13 +169,15 @@ module ck_framer_sva_tb;
     // Give decisions for alternating packet bits, each with fresh settings
     for (int decision = 0; decision < NUM_DECISIONS; decision++) begin
       wait_free(packet);
+      wait_nearly_free(!packet);
       ctx_slots[packet].cp_long <= 1'($urandom());
       ctx_slots[packet].num_data <= SYM_CNT_W'($urandom_range(14, 1));
       repeat ($urandom_range(600, 1)) @(posedge clk);
       dec_valid <= 1'b1;
       dec_ok <= $urandom_range(7) != 0;
       dec_pkt <= packet;
-      dec_start_sidx <= SIDX_W'({buf_wr_next_pidx, 1'b0} - SIDX_W'($urandom_range(1200)));
+      dec_start_sidx <= SIDX_W'({buf_wr_next_pidx, 1'b0}
+          - SIDX_W'($urandom_range(u_sva.live[!packet] ? 400 : 1200)));
       @(posedge clk);
       dec_valid <= 1'b0;
 
@@ -204,5 +221,9 @@ module ck_framer_sva_tb;
              u_sva.discarded_slips);
     $finish;
   end
+
+  // The checker expects no cut packet, so fail at once on a cut instead of waiting for its windows
+  assert property (@(posedge clk) disable iff (!rst_n) cut == '0)
+  else $fatal(1, "framer_sva: the framer cut a packet, which the stimulus must avoid");
 
 endmodule
