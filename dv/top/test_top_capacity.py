@@ -8,7 +8,7 @@ import top_capacity as tc
 import top_packets as tp
 from top_checks import (BUILD_MASK, check_results, check_strobes, configure, fail_on_beats, model_tables,
                         packets_entered)
-from top_env import MAX_CYCLES, NUM_ANT, Runner, check_assertions, start
+from top_env import HARNESS_CYCLES, NUM_ANT, Runner, check_assertions, start
 
 # Worst case of the alignment buffer's capacity check: CP 128, Nc 2, back-off 127, tolerance 0, and the longest
 # search that the commit check then accepts, which puts the first LS1 read 923 pairs behind the write side when
@@ -70,7 +70,7 @@ async def capacity_worst_case_early_slips(dut):
     await configure(dut, apb, tables, config)
     runner = Runner(dut, "capacity")
     valid, pairs = tp.stimulus(samples, BUILD_MASK)
-    log(dut, f"{len(valid)} cycles of stimulus in {-(-len(valid) // MAX_CYCLES)} runs")
+    log(dut, f"{len(valid)} cycles of stimulus in {-(-len(valid) // HARNESS_CYCLES)} runs")
     beats, events = await tc.stream_in_runs(dut, runner, valid, pairs, len(expected.beats), "capacity")
     fail_on_beats(beats, expected.beats, "capacity")
     assert len(beats) == len(expected.beats), f"capacity: {len(beats)} beats, model {len(expected.beats)}"

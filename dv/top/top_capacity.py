@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles
 
 import top_packets as tp
 from top_checks import quiet
-from top_env import MAX_CYCLES, NUM_ANT, wait_stimulus_done
+from top_env import HARNESS_CYCLES, NUM_ANT, wait_stimulus_done
 
 READ_LIMIT = 1022
 OFFSET_HZ = 1.5e6
@@ -129,10 +129,14 @@ def read_distances(packet):
 
 
 async def stream_in_runs(dut, runner, valid, pairs, expected_beats, what):
-    """Play a stimulus longer than the harness memory as consecutive runs and collect every beat and event."""
+    """Play a long stimulus in as few runs as the harness memory allows and collect every beat and event.
+
+    The harness does not record a beat taken in the cycle that starts a run, so a stream that continues across a
+    run boundary can lose one.
+    """
     run_ids = []
-    for first in range(0, len(valid), MAX_CYCLES):
-        last = min(first + MAX_CYCLES, len(valid))
+    for first in range(0, len(valid), HARNESS_CYCLES):
+        last = min(first + HARNESS_CYCLES, len(valid))
         run_ids.append(await runner.run((valid[first:last], pairs[first:last])))
         await wait_stimulus_done(dut, last - first + 16)
         dut._log.info(f"{what}: cycles {first} to {last - 1} played, {int(dut.beat_count.value)} beats in this run")
