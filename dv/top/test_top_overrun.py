@@ -139,11 +139,12 @@ async def overrun_cuts_long_packet_then_next_received(dut):
     log(dut, "next packet's settings committed after the long packet's trigger")
 
     await wait_until_done(dut, len(valid))
-    await wait_beats(dut, len(expected.beats), DRAIN_MARGIN, "overrun")
+    # Compare with the stream that the model's symbol buffer delivers, which carries the early-end mark
+    await wait_beats(dut, len(expected.stream), DRAIN_MARGIN, "overrun")
     await quiet(dut, "overrun")
     beats = runner.beats(run_id)
-    fail_on_beats(beats, expected.beats, "overrun")
-    assert len(beats) == len(expected.beats), f"overrun: {len(beats)} beats, model {len(expected.beats)}"
+    fail_on_beats(beats, expected.stream, "overrun")
+    assert len(beats) == len(expected.stream), f"overrun: {len(beats)} beats, model {len(expected.stream)}"
     marks = [n for n, beat in enumerate(beats) if beat.early_end]
     assert marks == [192 * symbols - 1], f"overrun: early-end marks on beats {marks}"
     log(dut, f"{len(beats)} beats as the model, the early end on beat {marks[0]}")

@@ -98,6 +98,7 @@ class Expected:
     events: list
     configs: list = field(default_factory=list)
     cuts: list = field(default_factory=list)
+    stream: list = field(default_factory=list)
 
     @property
     def detections(self):
@@ -125,7 +126,8 @@ def expected_single(samples, tables, config):
     require_model()
     result = rx.receive(samples, tables, config)
     return Expected(beats=result.beats, packets=result.packets, events=result.events,
-                    configs=[config] * max(1, len(result.packets)), cuts=result.cuts)
+                    configs=[config] * max(1, len(result.packets)), cuts=result.cuts,
+                    stream=[beat for _, beat in result.stream])
 
 
 def expected_sequence(samples, tables, configs):
@@ -133,7 +135,7 @@ def expected_sequence(samples, tables, configs):
     require_model()
     result = rx.receive_packets(samples, tables, configs)
     return Expected(beats=result.beats, packets=result.packets, events=result.events, configs=result.configs,
-                    cuts=result.cuts)
+                    cuts=result.cuts, stream=[beat for _, beat in result.stream])
 
 
 def result_registers(packet, config):
