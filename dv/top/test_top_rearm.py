@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 
 import top_packets as tp
-from top_checks import BUILD_MASK, configure, model_tables, run_and_check
+from top_checks import BUILD_MASK, configure, model_tables, run_and_check, run_with_commit_after_trigger
 from top_env import NUM_ANT, Runner, check_assertions, start
 
 LEAD = 300
@@ -20,6 +20,12 @@ NEXT_OVERLAP = 256
 
 # Gap offsets before the resume pair and gap lengths in cycles
 REARM_GAPS = ((44, 1), (30, 60), (12, 10), (3, 2))
+
+# A packet of more than 2^14 pairs, so that its two resume pair terms lie more than half the pair index space
+# apart, and the short packet behind it
+PIDX_MOD = 1 << 15
+LONG_SYMBOLS = 60
+NEXT_SYMBOLS = 3
 
 
 def failed_then_packet(tables, config, seed):
@@ -105,6 +111,42 @@ async def short_packet_case(dut, gapped):
     assert trigger == 2 * resume + hold - 1, "short packet: the next plateau is not held at the resume pair"
     gaps = gaps_before(resume) if gapped else []
     await rearm_run(dut, tables, config, samples, expected, resume, "short packet", 702, gaps)
+
+
+def long_then_packet(tables, first, second, seed):
+    """A long packet and a short one right behind it."""
+    a = tp.even(tp.packet_capture(tables, NUM_ANT, first, seed, packet=1, lead=LEAD))
+    b = tp.packet_capture(tables, NUM_ANT, second, seed, packet=2, lead=0, tail=TAIL)
+    return tp.even(np.concatenate([a, b], axis=1))
+
+
+@cocotb.test()
+async def rearm_after_long_packet(dut):
+    """A 60-symbol packet, longer than half the pair index space, then a short packet right behind it: both as the
+    model, so the resume pair must not be taken from indices that wrapped."""
+    tables = model_tables()
+    first = tp.settings(NUM_ANT, num_data=LONG_SYMBOLS)
+    second = tp.settings(NUM_ANT, num_data=NEXT_SYMBOLS)
+    samples = long_then_packet(tables, first, second, "top/rearm-long")
+    expected = tp.expected_sequence(samples, tables, [first, second])
+    received = [p for p in expected.packets if p.decision.ok]
+    assert len(received) == 2 and all(p.cut is None for p in received), (
+        f"long packet: the model received {len(received)} packets")
+
+    # Check that the two terms of the resume pair lie more than 2^14 pairs apart, so a wrapped comparison errs
+    end_term = (received[0].end - 1) // 2 + 2
+    decision_term = failure_resume(received[0], first) + LONG_SYMBOLS + 2
+    wrapped = (decision_term - end_term) % PIDX_MOD
+    dut._log.info(f"long packet: resume terms {end_term} and {decision_term}, the later by wrapped indices "
+                  f"{'the second' if 0 < wrapped < PIDX_MOD // 2 else 'the first'}, next trigger at sample "
+                  f"{received[1].trigger}")
+    assert end_term - decision_term > PIDX_MOD // 2 and 0 < wrapped < PIDX_MOD // 2, (
+        "long packet: the resume terms do not reach across the wrap")
+    assert received[0].rearm - 2 == end_term, "long packet: the model does not resume at the packet end"
+    await run_with_commit_after_trigger(dut, tables, samples, expected, first, second, 703, "long packet",
+                                        [0, LONG_SYMBOLS * 192],
+                                        [LONG_SYMBOLS * 192 - 1, (LONG_SYMBOLS + NEXT_SYMBOLS) * 192 - 1])
+    await check_assertions(dut)
 
 
 @cocotb.test()
