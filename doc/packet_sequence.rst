@@ -88,15 +88,22 @@ compares them as signed 15-bit differences.
      - Resume pair
    * - sync failure
      - ``D``, the later of ``m_S + 46`` and ``m_C + 38``
-   * - last sample of the packet entered
+   * - last sample of the packet entered, ``num_data`` below 16
      - the later of ``floor((R - 1) / 2) + 2`` and ``D + num_data + 2``
+   * - last sample of the packet entered, ``num_data`` 16 or more
+     - ``floor((R - 1) / 2) + 2``
 
 ``m_S`` and ``m_C`` are the pairs that complete the decision, as the fine
 timing arithmetic defines them, and ``R`` is the re-arm index. Without input
 gaps each resume pair is the pair that the input presents in the cycle of
 ``rearm``. The second term at the packet end applies when the decision comes
-after the input has passed some of the packet's bounds. A false trigger needs
-no resume pair, because the detector searches again from the next sample.
+after the input has passed some of the packet's bounds, which only a short
+packet allows. For 16 or more data symbols ``floor((R - 1) / 2)`` lies more
+than 4,000 pairs after ``D + num_data`` for every accepted setting, so the
+first term is always the later one. The two terms are compared only below
+16 data symbols, where they lie less than 2^14 pairs apart and the signed
+15-bit difference cannot wrap. A false trigger needs no resume pair, because
+the detector searches again from the next sample.
 
 Events
 ------
