@@ -54,6 +54,9 @@ module ck_rx_ctrl
   localparam int unsigned END_RESUME = 2;
   localparam int unsigned LS1_PAIRS = FFT_N / 2;
 
+  // Symbol count from which the packet end is always the later resume pair
+  localparam logic [SYM_CNT_W-1:0] LONG_PACKET = SYM_CNT_W'(16);
+
   typedef enum logic [2:0] {
     SEQ_IDLE   = 3'd0,
     SEQ_SEARCH = 3'd1,
@@ -91,6 +94,7 @@ module ck_rx_ctrl
   logic       [PIDX_W-1:0] late_resume;
   logic       [PIDX_W-1:0] end_resume;
   logic       [PIDX_W-1:0] late_ahead;
+  logic                    late_wins;
   logic       [PIDX_W-1:0] run_resume;
 
   // Classify this cycle's events
@@ -211,8 +215,12 @@ module ck_rx_ctrl
   // A decision that comes after the input passed some bounds steps them one a cycle.
   assign late_resume = dec_resume_q + PIDX_W'(ctx_slots[cur_pkt].num_data) + PIDX_W'(END_RESUME);
   assign end_resume = PIDX_W'((bound_q - ONE_SAMPLE) >> 1) + PIDX_W'(END_RESUME);
+  // Compare the two only for a short packet
+  // A long packet's end lies more than 2^14 pairs past its decision, where the signed difference
+  // wraps, and its end is then always the later one.
   assign late_ahead = late_resume - end_resume;
-  assign run_resume = late_ahead[PIDX_W-1] ? end_resume : late_resume;
+  assign late_wins = !late_ahead[PIDX_W-1] && ctx_slots[cur_pkt].num_data < LONG_PACKET;
+  assign run_resume = late_wins ? late_resume : end_resume;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
