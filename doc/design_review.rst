@@ -7,7 +7,11 @@ and reported the faults they could show. A second review of the plan added
 the cases in the second table. The rules that were later changed so that
 input gaps change no result, the 17-tap smoother and the new detector reset
 values were reviewed the same way, from the specification alone, and the
-third table keeps what that review found. Each row gives the failing case, its severity,
+third table keeps what that review found. The per-packet choice of the
+smoothing window set, the alignment buffer's overrun cut and the fine-timing
+rule that takes the last position near the maximum were reviewed from their
+specification text before their RTL, and the fourth table keeps those
+findings. Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none) and the test or run that
 covers it. A covering entry that reads "planned" names a test that does not
 exist yet; the README's known-issues list carries it.
@@ -274,8 +278,11 @@ Third review
        noise, and the mean noise gain over a half band (0.145) spends the
        whole estimation share of the EVM budget.
      - low
-     - None yet. A window that spans DC would halve the loss beside DC.
-     - ``make measure-evm``: AWGN 0.41 dB over 200 packets
+     - A bin within 8 of DC or a band edge now keeps its symmetric window
+       out to its half-width and continues on the open side alone out to 8
+       bins (fourth review).
+     - ``test-chest``, model ``test_windows_sum_to_one`` and
+       ``make measure-evm`` on four profiles
    * - 6
      - The alignment buffer's capacity paragraph cites a worst case (CP 128,
        Nc 64, back-off 128) that the commit check refuses. The worst accepted
@@ -287,14 +294,137 @@ Third review
        search): the LS1 window is first read 985 pairs behind the write
        side, which leaves room for 76 early slips of one packet. The
        capacity assertion of the alignment buffer checks every simulation.
-     - ``test-top-capacity-small`` (``capacity_worst_case``, three early
-       slips) and ``make test-top-capacity-full-small`` (all 76, outside
-       CI), bit for bit with the model
+     - ``test-top-capacity-small`` (``capacity_worst_case``), bit for bit
+       with the model. The paragraph was later replaced by the commit rule
+       and the overrun cut of the fourth review, case 7.
    * - 7
      - The unit test ``nco_loop`` still closes the tracker's loop through a
        plant that applies corrections four symbols late, not six windows
        after their window.
      - low
-     - The plant lands each correction six windows after its symbol.
-     - ``test-pilot-track`` ``nco_loop``, and the top-level slip and
-       correction tests close the real loop
+     - The plant lands each correction and slip six windows after its
+       symbol.
+     - ``test-pilot-track`` (``nco_loop``, ``slope_drift_slips``,
+       ``reset_and_new_table``, ``correction_across_packets``), and the
+       top-level slip and correction tests close the real loop
+
+Fourth review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - The first spread measure, lag-2 correlation over power, read noise as
+       delay spread: on AWGN at 20 dB every packet measured a coherence of
+       0.9916 to 0.9927, below the second threshold, and took set 2 (0.59 dB
+       gap against 0.41 dB with set 0).
+     - medium
+     - The measure is the ratio of the exact lag-2 and lag-1 correlations of
+       the LS1 estimate, which noise does not bias.
+     - model ``test_set_does_not_follow_noise``, ``make measure-evm``
+   * - 2
+     - Rounding each term of the correlation and power sums swamped the
+       measure at low input levels (component RMS 16): five of six AWGN
+       packets took set 2 and short-profile packets measured a coherence
+       above 1.
+     - low
+     - Both sums are exact in 48 bits, with no rounding.
+     - model ``test_spread_sums_bin_by_bin``,
+       ``test_spread_sums_fit_their_width``
+   * - 3
+     - The register map named the threshold, window set and chosen set
+       registers, but the C header lacked them, so every test that reads the
+       map from the header failed.
+     - low
+     - The header gives every new register and field.
+     - ``test-regs``, ``test-top-regs-small`` and ``-large``
+   * - 4
+     - The normalized lag-2 sum saturated when the lag-1 sum lay near a
+       diagonal, although its magnitude was smaller: a short-profile packet
+       with a coherence of 65380.7/65536 took set 2 instead of set 0.
+     - medium
+     - The normalization keeps one bit of headroom.
+     - ``test-chest`` ``lag2_on_axis_keeps_narrow_set``, model
+       ``test_set_choice_against_float_coherence``
+   * - 5
+     - The coherence over two half bands is not monotone in delay spread. Two
+       paths 2 samples apart at powers 1 and 0.1 measure 0.99229 and took set
+       1, and with the first threshold at 65076 the short profile missed the
+       EVM target (0.57 dB, 100 of 200 packets on set 1).
+     - low
+     - The first threshold resets to 64946, and the specification states that
+       such channels can take set 1.
+     - ``make measure-evm`` (short profile), model
+       ``test_set_follows_the_spread``
+   * - 6
+     - Cases worked without a fault: a coherence equal to a threshold, new
+       window sets and thresholds between back-to-back packets, the two
+       packet contexts, bins -200, -193, -8, -1, +1, +8, +193 and +200, and
+       the widths of all 27 reset windows.
+     - none
+     - None needed.
+     - model ``test_set_choice_on_the_thresholds``, ``test-top-evm-small``
+       ``evm_smoothing_back_to_back``
+   * - 7
+     - At the worst settings the commit check accepted, only 25 early slips
+       that hold a window issue fit in the alignment buffer, while the
+       longest packet at 40 ppm takes about 26, so the write side overwrote
+       pairs the framer still needed and only a simulation assertion noticed.
+     - high
+     - The commit check also refuses SEARCH_LEN + BACKOFF + TOL above P, so
+       the LS1 window is first read at most P + 283 pairs behind the write
+       side. Beyond that margin the framer cuts the packet before a needed
+       pair is overwritten and sets ALIGN_OVERRUN and counter 6.
+     - ``test-framer`` overrun cases, ``test-regs``, ``test-top-capacity-
+       small``, ``make test-top-overrun-full-small`` (outside CI)
+   * - 8
+     - The register map gave STATUS bit 9 and counter 6, but the C header
+       named neither and kept STATUS_ALL at 0x1FF, so the tests neither
+       cleared nor enabled bit 9.
+     - medium
+     - The header names both and STATUS_ALL is 0x3FF.
+     - ``test-regs``, ``test-top-regs-small``
+   * - 9
+     - The capacity text said a CP 128 packet is cut above about 99 ppm. At
+       300 ppm with the reset pilot table no slip request holds an issue, so
+       such a packet is never cut.
+     - low
+     - The text gives the slip counts (65, 66 and 108) for slips that hold
+       issues and states that slips holding none never fill the buffer.
+     - ``test-top-capacity-small``, ``make test-top-overrun-full-small``
+   * - 10
+     - Packet A is cut while packet B is already decided. The registered
+       presence flag still describes A in the next cycle, so B's LS1 window
+       was issued at pair 4,243 although its last pair was written at 4,472.
+     - high
+     - A cut holds every window issue in the following cycle, as a decision
+       or an accepted slip does.
+     - ``test-framer`` ``test_overrun_back_to_back``
+   * - 11
+     - A packet longer than 2^14 pairs followed closely by another: the
+       resume pair is the later of two terms compared as a signed 15-bit
+       difference, which wraps, so the detector resumed up to 16,000 pairs
+       late and missed the next packet.
+     - high
+     - For 16 or more data symbols the resume pair is the end term alone, and
+       below 16 the two terms lie less than 2^14 pairs apart, where the
+       comparison is exact.
+     - ``test-top-rearm-small`` ``rearm_after_long_packet``, ``make test-top-
+       overrun-full-small``
+   * - 12
+     - On the two-cluster indoor profile the energy sum S is flat within
+       noise over more positions than the ISI-free range, and the earliest
+       maximum lay up to 21 samples early, so 27 of 5,000 packets started
+       their window early (99.46%).
+     - medium
+     - Both S searches take the last position whose S + floor(S / 64) reaches
+       the window's maximum, and the reset energy window and back-off are 56
+       and 8.
+     - ``test-timing``, ``make measure-timing``, ``make measure-top-timing``
