@@ -9,30 +9,30 @@ module ck_chest
     parameter type tag_t = ck_tag_t,
     parameter type corr_t = ck_nco_corr_t
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  ck_ctx_slots_t                     ctx_slots,
-    input  ck_long_qpsk_t                     long_qpsk,
-    input  ck_pilot_mask_t                    pilot_mask,
-    input  ck_pilot_table_t                   pilot_table,
-    input  logic                              sym_ready,
-    input  logic                              sym_slot,
-    input  tag_t                              sym_tag,
-    output logic                              ce_rd_en,
-    output logic                              ce_rd_slot,
-    output logic            [ PAIR_IDX_W-1:0] ce_rd_pair,
-    input  bin_t            [            1:0] ce_rd_data [CFG.num_ant],
-    output logic                              corr_valid,
-    output corr_t                             corr,
-    output logic                              chest_done,
-    output logic                              chest_pkt,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  ck_ctx_slots_t                      ctx_slots,
+    input  ck_long_qpsk_t                      long_qpsk,
+    input  ck_pilot_mask_t                     pilot_mask,
+    input  ck_pilot_table_t                    pilot_table,
+    input  logic                               sym_ready,
+    input  logic                               sym_slot,
+    input  tag_t                               sym_tag,
+    output logic                               ce_rd_en,
+    output logic                               ce_rd_slot,
+    output logic            [  PAIR_IDX_W-1:0] ce_rd_pair,
+    input  bin_t            [             1:0] ce_rd_data [CFG.num_ant],
+    output logic                               corr_valid,
+    output corr_t                              corr,
+    output logic                               chest_done,
+    output logic                               chest_pkt,
     output logic            [SMOOTH_SET_W-1:0] chest_set,
-    output logic                              pilh_valid,
-    output logic            [PILOT_IDX_W-1:0] pilh_index,
-    output chan_t                             pilh_data  [CFG.num_ant],
-    input  logic                              ch_rd_en,
-    input  logic            [ PAIR_IDX_W-1:0] ch_rd_pair,
-    output chan_t           [            1:0] ch_rd_data [CFG.num_ant]
+    output logic                               pilh_valid,
+    output logic            [ PILOT_IDX_W-1:0] pilh_index,
+    output chan_t                              pilh_data  [CFG.num_ant],
+    input  logic                               ch_rd_en,
+    input  logic            [  PAIR_IDX_W-1:0] ch_rd_pair,
+    output chan_t           [             1:0] ch_rd_data [CFG.num_ant]
 );
 
   localparam int unsigned NUM_ANT = CFG.num_ant;
@@ -281,8 +281,8 @@ module ck_chest
       req_info.used[e] = is_used(bin);
       req_info.half[e] = half_width(bin);
       req_info.tail_down[e] = tail_down(bin);
-      req_info.apart[e] = is_used(bin) && is_used(bin - (ONE_BIN <<< 1))
-          && (bin < 0) == (bin - (ONE_BIN <<< 1) < 0);
+      req_info.apart[e] = is_used(bin) && is_used(bin - (ONE_BIN <<< 1)) &&
+          (bin < 0) == (bin - (ONE_BIN <<< 1) < 0);
       req_info.flip[e] = long_qpsk[index] ^ {2{pass_ls2}};
       req_info.pilot[e] = pilot_mask[index];
       req_info.pilot_index[e] = '0;
@@ -403,8 +403,7 @@ module ck_chest
   // The spread terms come from the LS1 pass alone
   assign near_valid = {2{stage_valid[STAGE_TERM_GATE] && !pass_ls2}}
       & info_q[STAGE_TERM_GATE].adjacent;
-  assign far_valid = {2{stage_valid[STAGE_TERM_GATE] && !pass_ls2}}
-      & info_q[STAGE_TERM_GATE].apart;
+  assign far_valid = {2{stage_valid[STAGE_TERM_GATE] && !pass_ls2}} & info_q[STAGE_TERM_GATE].apart;
 
   for (genvar a = 0; a < NUM_ANT; a++) begin : g_ant
     ck_chest_antenna #(

@@ -264,10 +264,13 @@ module ck_chest_antenna
         .sum(rot_im[e])
     );
 
-    assign flat[e].re   = FLAT_W'(rot_re[e] >>> ROT_SHIFT);
-    assign flat[e].im   = FLAT_W'(rot_im[e] >>> ROT_SHIFT);
-    assign flat_fits[e] = fits_flat(rot_re[e][ROT_PROD_W-1:ROT_SHIFT+FLAT_W-1])
-        && fits_flat(rot_im[e][ROT_PROD_W-1:ROT_SHIFT+FLAT_W-1]);
+    assign flat[e].re = FLAT_W'(rot_re[e] >>> ROT_SHIFT);
+    assign flat[e].im = FLAT_W'(rot_im[e] >>> ROT_SHIFT);
+    assign flat_fits[e] = fits_flat(
+        rot_re[e][ROT_PROD_W-1:ROT_SHIFT+FLAT_W-1]
+    ) && fits_flat(
+        rot_im[e][ROT_PROD_W-1:ROT_SHIFT+FLAT_W-1]
+    );
   end
 
   // Shift the derotated pairs through the window

@@ -62,7 +62,7 @@ module ck_chest_dot
   // its other bits instead.
   for (genvar t = 0; t < NUM_TERMS; t++) begin : g_terms
     for (genvar j = 0; j < B_W; j++) begin : g_rows
-      logic [A_W-1:0] row;
+      logic [  A_W-1:0] row;
       logic [SUM_W-1:0] placed;
       always_comb begin
         row = b[t][j] ? $unsigned(a[t]) : '0;
@@ -85,7 +85,7 @@ module ck_chest_dot
     localparam int unsigned ROWS_IN = tree_rows_at_level(NUM_ROWS, level);
     localparam int unsigned GROUPS = ROWS_IN / 3;
     localparam int unsigned ROWS_OUT = tree_rows_after(ROWS_IN);
-    logic [ROWS_IN-1:0][SUM_W-1:0] level_in;
+    logic [ ROWS_IN-1:0][SUM_W-1:0] level_in;
     logic [ROWS_OUT-1:0][SUM_W-1:0] level_out;
 
     if (level == 0) begin : g_first

@@ -7,9 +7,9 @@ module ck_chest_fir
     parameter int unsigned RESULT_W = 17
 ) (
     input  logic                           clk,
-    input  logic signed [        IN_W-1:0] in_re [2*SMOOTH_HALF+1],
-    input  logic signed [        IN_W-1:0] in_im [2*SMOOTH_HALF+1],
-    input  logic signed [SMOOTH_TAP_W-1:0] coef  [  SMOOTH_HALF+1],
+    input  logic signed [        IN_W-1:0] in_re    [2*SMOOTH_HALF+1],
+    input  logic signed [        IN_W-1:0] in_im    [2*SMOOTH_HALF+1],
+    input  logic signed [SMOOTH_TAP_W-1:0] coef     [  SMOOTH_HALF+1],
     input  logic        [ SMOOTH_HALF-1:0] keep_low,
     input  logic        [ SMOOTH_HALF-1:0] keep_high,
     output logic signed [    RESULT_W-1:0] out_re,
@@ -25,8 +25,8 @@ module ck_chest_fir
 
   logic signed [PAIR_W-1:0] pair_re_q[NUM_TAPS];
   logic signed [PAIR_W-1:0] pair_im_q[NUM_TAPS];
-  logic signed [SUM_W-1:0] sum_re;
-  logic signed [SUM_W-1:0] sum_im;
+  logic signed [ SUM_W-1:0] sum_re;
+  logic signed [ SUM_W-1:0] sum_im;
 
   // Fold the window around its centre
   // Past the symmetric half-width only the open side stays, so the same

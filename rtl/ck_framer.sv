@@ -495,19 +495,24 @@ module ck_framer
     assert property (@(posedge clk) disable iff (!rst_n) rec_active_q[p] |-> lead < $signed(
         NEEDED_SPAN
     ))
-    else $error("ck_framer: write side %0d reached pair %0d that packet %0d still needs",
-                buf_wr_next_pidx, rec_start_q[p][SIDX_W-1:1], p);
+    else
+      $error(
+          "ck_framer: write side %0d reached pair %0d that packet %0d still needs",
+          buf_wr_next_pidx,
+          rec_start_q[p][SIDX_W-1:1],
+          p
+      );
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) reading_q |-> read_lead <= $signed(
       NEEDED_SPAN
   ))
-  else $error("ck_framer: write side %0d passed pair %0d before its read", buf_wr_next_pidx,
-              read_pidx_q);
+  else
+    $error(
+        "ck_framer: write side %0d passed pair %0d before its read", buf_wr_next_pidx, read_pidx_q
+    );
 
-  assert property (@(posedge clk) disable iff (!rst_n) dec_take |-> dec_lead < $signed(
-      CUT_LEAD
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) dec_take |-> dec_lead < $signed(CUT_LEAD))
   else $error("ck_framer: decision arrives %0d pairs behind the write side", dec_lead);
 
 endmodule

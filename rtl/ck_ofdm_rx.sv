@@ -3,32 +3,32 @@
 module ck_ofdm_rx
   import ck_pkg::*;
 #(
-  parameter ck_cfg_t CFG = CK_CFG_BUILD,
-  parameter type apb_req_t = ck_apb_req_t,
-  parameter type apb_rsp_t = ck_apb_rsp_t
+    parameter ck_cfg_t CFG = CK_CFG_BUILD,
+    parameter type apb_req_t = ck_apb_req_t,
+    parameter type apb_rsp_t = ck_apb_rsp_t
 ) (
-  input  logic                                     clk,
-  input  logic                                     rst_n,
-  input  logic            [CFG.num_ant-1:0]        ant_valid,
-  input  ck_sample_pair_t [CFG.num_ant-1:0]        ant_data,
-  output logic                                     m_axis_tvalid,
-  input  logic                                     m_axis_tready,
-  output logic            [2*$bits(ck_lane_t)-1:0] m_axis_tdata,
-  output logic                                     m_axis_tlast,
-  output logic            [                   2:0] m_axis_tuser,
-  input  logic                                     psel,
-  input  logic                                     penable,
-  input  logic                                     pwrite,
-  input  logic            [        APB_ADDR_W-1:0] paddr,
-  input  logic            [        APB_DATA_W-1:0] pwdata,
-  input  logic            [      APB_DATA_W/8-1:0] pstrb,
-  input  logic            [                   2:0] pprot,
-  output logic                                     pready,
-  output logic            [        APB_DATA_W-1:0] prdata,
-  output logic                                     pslverr,
-  output logic                                     agc_freeze,
-  output logic                                     agc_release,
-  output logic                                     irq
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic            [       CFG.num_ant-1:0] ant_valid,
+    input  ck_sample_pair_t [       CFG.num_ant-1:0] ant_data,
+    output logic                                     m_axis_tvalid,
+    input  logic                                     m_axis_tready,
+    output logic            [2*$bits(ck_lane_t)-1:0] m_axis_tdata,
+    output logic                                     m_axis_tlast,
+    output logic            [                   2:0] m_axis_tuser,
+    input  logic                                     psel,
+    input  logic                                     penable,
+    input  logic                                     pwrite,
+    input  logic            [        APB_ADDR_W-1:0] paddr,
+    input  logic            [        APB_DATA_W-1:0] pwdata,
+    input  logic            [      APB_DATA_W/8-1:0] pstrb,
+    input  logic            [                   2:0] pprot,
+    output logic                                     pready,
+    output logic            [        APB_DATA_W-1:0] prdata,
+    output logic                                     pslverr,
+    output logic                                     agc_freeze,
+    output logic                                     agc_release,
+    output logic                                     irq
 );
 
   localparam int unsigned NUM_ANT = CFG.num_ant;
@@ -198,29 +198,29 @@ module ck_ofdm_rx
     apb_req.pprot = pprot;
   end
 
-  assign pready = apb_rsp.pready;
-  assign prdata = apb_rsp.prdata;
+  assign pready  = apb_rsp.pready;
+  assign prdata  = apb_rsp.prdata;
   assign pslverr = apb_rsp.pslverr;
 
   ck_regs #(
-    .CFG      (CFG),
-    .apb_req_t(apb_req_t),
-    .apb_rsp_t(apb_rsp_t)
+      .CFG      (CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
   ) u_regs (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .apb_req    (apb_req),
-    .apb_rsp    (apb_rsp),
-    .status     (status),
-    .enable     (enable),
-    .ctx_next   (ctx_next),
-    .det_par    (det_par),
-    .short_coef (short_coef),
-    .long_coef  (long_coef),
-    .long_qpsk  (long_qpsk),
-    .pilot_table(pilot_table),
-    .pilot_mask (pilot_mask),
-    .irq        (irq)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_req    (apb_req),
+      .apb_rsp    (apb_rsp),
+      .status     (status),
+      .enable     (enable),
+      .ctx_next   (ctx_next),
+      .det_par    (det_par),
+      .short_coef (short_coef),
+      .long_coef  (long_coef),
+      .long_qpsk  (long_qpsk),
+      .pilot_table(pilot_table),
+      .pilot_mask (pilot_mask),
+      .irq        (irq)
   );
 
   // Unpack the antenna ports
@@ -232,75 +232,75 @@ module ck_ofdm_rx
   end
 
   ck_input #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_input (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .enable        (enable),
-    .ant_mask      (active_mask[NUM_ANT-1:0]),
-    .ant_valid     (ant_valid),
-    .ant_data      (ant_samples),
-    .smp_valid     (smp_valid),
-    .smp_pidx      (smp_pidx),
-    .smp_data      (smp_data),
-    .valid_mismatch(valid_mismatch),
-    .sat_strobe    (sat_strobe)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (enable),
+      .ant_mask      (active_mask[NUM_ANT-1:0]),
+      .ant_valid     (ant_valid),
+      .ant_data      (ant_samples),
+      .smp_valid     (smp_valid),
+      .smp_pidx      (smp_pidx),
+      .smp_data      (smp_data),
+      .valid_mismatch(valid_mismatch),
+      .sat_strobe    (sat_strobe)
   );
 
   ck_rx_ctrl u_rx_ctrl (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .enable         (enable),
-    .ctx_next       (ctx_next),
-    .smp_valid      (smp_valid),
-    .smp_pidx       (smp_pidx),
-    .agc_freeze     (det_freeze),
-    .false_trig     (det_false_trig),
-    .fall_valid     (fall_valid),
-    .dec_valid      (dec_valid),
-    .dec_ok         (dec_ok),
-    .dec_start_sidx (dec_start_sidx),
-    .dec_theta1     (dec_theta1),
-    .dec_p1         (dec_p1),
-    .slip_ack       (slip_ack),
-    .slip_ack_req   (slip_ack_req),
-    .ctx_slots      (ctx_slots),
-    .cur_pkt        (cur_pkt),
-    .arm            (arm),
-    .rearm          (rearm),
-    .rearm_pidx     (rearm_pidx),
-    .seq_abort      (seq_abort),
-    .agc_release    (seq_release),
-    .ant_mask       (active_mask),
-    .stat_state     (seq_state),
-    .stat_detect    (seq_detect),
-    .stat_false_trig(seq_false_trig),
-    .stat_sync_fail (seq_sync_fail),
-    .stat_packet    (seq_packet)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (enable),
+      .ctx_next       (ctx_next),
+      .smp_valid      (smp_valid),
+      .smp_pidx       (smp_pidx),
+      .agc_freeze     (det_freeze),
+      .false_trig     (det_false_trig),
+      .fall_valid     (fall_valid),
+      .dec_valid      (dec_valid),
+      .dec_ok         (dec_ok),
+      .dec_start_sidx (dec_start_sidx),
+      .dec_theta1     (dec_theta1),
+      .dec_p1         (dec_p1),
+      .slip_ack       (slip_ack),
+      .slip_ack_req   (slip_ack_req),
+      .ctx_slots      (ctx_slots),
+      .cur_pkt        (cur_pkt),
+      .arm            (arm),
+      .rearm          (rearm),
+      .rearm_pidx     (rearm_pidx),
+      .seq_abort      (seq_abort),
+      .agc_release    (seq_release),
+      .ant_mask       (active_mask),
+      .stat_state     (seq_state),
+      .stat_detect    (seq_detect),
+      .stat_false_trig(seq_false_trig),
+      .stat_sync_fail (seq_sync_fail),
+      .stat_packet    (seq_packet)
   );
 
   ck_detect #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_detect (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .smp_valid  (smp_valid),
-    .smp_pidx   (smp_pidx),
-    .smp_data   (smp_data),
-    .arm        (arm),
-    .rearm      (rearm),
-    .rearm_pidx (rearm_pidx),
-    .par        (det_par),
-    .short_coef (short_coef),
-    .agc_freeze (det_freeze),
-    .trig_sidx  (det_trig_sidx),
-    .false_trig (det_false_trig),
-    .agc_release(det_release),
-    .acq_valid  (acq_valid),
-    .acq_angle  (acq_angle),
-    .acq_incr   (acq_incr),
-    .fall_valid (fall_valid),
-    .fall_sidx  (fall_sidx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .smp_valid  (smp_valid),
+      .smp_pidx   (smp_pidx),
+      .smp_data   (smp_data),
+      .arm        (arm),
+      .rearm      (rearm),
+      .rearm_pidx (rearm_pidx),
+      .par        (det_par),
+      .short_coef (short_coef),
+      .agc_freeze (det_freeze),
+      .trig_sidx  (det_trig_sidx),
+      .false_trig (det_false_trig),
+      .agc_release(det_release),
+      .acq_valid  (acq_valid),
+      .acq_angle  (acq_angle),
+      .acq_incr   (acq_incr),
+      .fall_valid (fall_valid),
+      .fall_sidx  (fall_sidx)
   );
 
   // Number the windows that corrections and slips were measured on
@@ -319,108 +319,108 @@ module ck_ofdm_rx
   assign corr_win[1] = track_win_q;
 
   ck_derotate #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_derotate (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .smp_valid      (smp_valid),
-    .smp_pidx       (smp_pidx),
-    .smp_data       (smp_data),
-    .acq_valid      (acq_valid),
-    .acq_incr       (acq_incr),
-    .plan_valid     (dec_valid && dec_ok),
-    .plan_start_sidx(dec_start_sidx),
-    .plan_pkt       (cur_pkt),
-    .ctx_slots      (ctx_slots),
-    .corr_valid     (corr_valid),
-    .corr           (corr),
-    .corr_win       (corr_win),
-    .slip_valid     (slip_ack),
-    .slip_pkt       (slip_ack_req.pkt),
-    .slip_late      (slip_ack_req.late),
-    .slip_win       (slip_ack_win),
-    .rot_valid      (rot_valid),
-    .rot_pidx       (rot_pidx),
-    .rot_data       (rot_data),
-    .rot_ver        (rot_ver),
-    .acq_origin     (acq_origin)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .smp_valid      (smp_valid),
+      .smp_pidx       (smp_pidx),
+      .smp_data       (smp_data),
+      .acq_valid      (acq_valid),
+      .acq_incr       (acq_incr),
+      .plan_valid     (dec_valid && dec_ok),
+      .plan_start_sidx(dec_start_sidx),
+      .plan_pkt       (cur_pkt),
+      .ctx_slots      (ctx_slots),
+      .corr_valid     (corr_valid),
+      .corr           (corr),
+      .corr_win       (corr_win),
+      .slip_valid     (slip_ack),
+      .slip_pkt       (slip_ack_req.pkt),
+      .slip_late      (slip_ack_req.late),
+      .slip_win       (slip_ack_win),
+      .rot_valid      (rot_valid),
+      .rot_pidx       (rot_pidx),
+      .rot_data       (rot_data),
+      .rot_ver        (rot_ver),
+      .acq_origin     (acq_origin)
   );
 
   ck_timing #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_timing (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .ctx_slots     (ctx_slots),
-    .pkt           (cur_pkt),
-    .long_coef     (long_coef),
-    .fall_valid    (fall_valid),
-    .fall_sidx     (fall_sidx),
-    .acq_origin    (acq_origin),
-    .rot_valid     (rot_valid),
-    .rot_pidx      (rot_pidx),
-    .rot_data      (rot_data),
-    .search_abort  (seq_abort),
-    .dec_valid     (dec_valid),
-    .dec_ok        (dec_ok),
-    .dec_reason    (dec_reason),
-    .dec_start_sidx(dec_start_sidx),
-    .dec_estimate  (dec_estimate),
-    .dec_theta1    (dec_theta1),
-    .dec_theta2    (dec_theta2),
-    .dec_p1        (dec_p1)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx_slots     (ctx_slots),
+      .pkt           (cur_pkt),
+      .long_coef     (long_coef),
+      .fall_valid    (fall_valid),
+      .fall_sidx     (fall_sidx),
+      .acq_origin    (acq_origin),
+      .rot_valid     (rot_valid),
+      .rot_pidx      (rot_pidx),
+      .rot_data      (rot_data),
+      .search_abort  (seq_abort),
+      .dec_valid     (dec_valid),
+      .dec_ok        (dec_ok),
+      .dec_reason    (dec_reason),
+      .dec_start_sidx(dec_start_sidx),
+      .dec_estimate  (dec_estimate),
+      .dec_theta1    (dec_theta1),
+      .dec_theta2    (dec_theta2),
+      .dec_p1        (dec_p1)
   );
 
   ck_align_buffer #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_align_buffer (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .rot_valid   (rot_valid),
-    .rot_pidx    (rot_pidx),
-    .rot_data    (rot_data_packed),
-    .rot_ver     (rot_ver),
-    .rd_en       (buf_rd_en),
-    .rd_pidx     (buf_rd_pidx),
-    .rd_data     (buf_rd_data),
-    .rd_ver      (buf_rd_ver),
-    .wr_next_pidx(buf_wr_next_pidx),
-    .keep_valid  (buf_keep_valid),
-    .keep_pidx   (buf_keep_pidx)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rot_valid   (rot_valid),
+      .rot_pidx    (rot_pidx),
+      .rot_data    (rot_data_packed),
+      .rot_ver     (rot_ver),
+      .rd_en       (buf_rd_en),
+      .rd_pidx     (buf_rd_pidx),
+      .rd_data     (buf_rd_data),
+      .rd_ver      (buf_rd_ver),
+      .wr_next_pidx(buf_wr_next_pidx),
+      .keep_valid  (buf_keep_valid),
+      .keep_pidx   (buf_keep_pidx)
   );
 
   ck_framer #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_framer (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .ctx_slots       (ctx_slots),
-    .seq_abort       (seq_abort),
-    .dec_valid       (dec_valid),
-    .dec_ok          (dec_ok),
-    .dec_pkt         (cur_pkt),
-    .dec_start_sidx  (dec_start_sidx),
-    .slip_valid      (slip_valid),
-    .slip_req        (slip_req),
-    .slip_win        (slip_win),
-    .slip_ack        (slip_ack),
-    .slip_ack_req    (slip_ack_req),
-    .slip_ack_win    (slip_ack_win),
-    .buf_wr_next_pidx(buf_wr_next_pidx),
-    .buf_rd_en       (buf_rd_en),
-    .buf_rd_pidx     (buf_rd_pidx),
-    .buf_rd_data     (buf_rd_data),
-    .buf_rd_ver      (buf_rd_ver),
-    .buf_keep_valid  (buf_keep_valid),
-    .buf_keep_pidx   (buf_keep_pidx),
-    .win_valid       (win_valid),
-    .win_first       (win_first),
-    .win_data        (win_data),
-    .win_tag         (win_tag),
-    .pkt_done        (pkt_done),
-    .pkt_done_pkt    (pkt_done_pkt),
-    .cut             (cut),
-    .cut_data        (cut_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx_slots       (ctx_slots),
+      .seq_abort       (seq_abort),
+      .dec_valid       (dec_valid),
+      .dec_ok          (dec_ok),
+      .dec_pkt         (cur_pkt),
+      .dec_start_sidx  (dec_start_sidx),
+      .slip_valid      (slip_valid),
+      .slip_req        (slip_req),
+      .slip_win        (slip_win),
+      .slip_ack        (slip_ack),
+      .slip_ack_req    (slip_ack_req),
+      .slip_ack_win    (slip_ack_win),
+      .buf_wr_next_pidx(buf_wr_next_pidx),
+      .buf_rd_en       (buf_rd_en),
+      .buf_rd_pidx     (buf_rd_pidx),
+      .buf_rd_data     (buf_rd_data),
+      .buf_rd_ver      (buf_rd_ver),
+      .buf_keep_valid  (buf_keep_valid),
+      .buf_keep_pidx   (buf_keep_pidx),
+      .win_valid       (win_valid),
+      .win_first       (win_first),
+      .win_data        (win_data),
+      .win_tag         (win_tag),
+      .pkt_done        (pkt_done),
+      .pkt_done_pkt    (pkt_done_pkt),
+      .cut             (cut),
+      .cut_data        (cut_data)
   );
 
   // Transform every antenna
@@ -428,182 +428,182 @@ module ck_ofdm_rx
     ck_bin_pair_t antenna_bins;
 
     ck_fft #(
-      .CFG(CFG)
+        .CFG(CFG)
     ) u_fft (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (win_valid),
-      .in_first (win_first),
-      .in_data  (win_data[antenna]),
-      .in_tag   (win_tag),
-      .ctx_slots(ctx_slots),
-      .fft_valid(fft_valid[antenna]),
-      .fft_first(fft_first[antenna]),
-      .fft_last (fft_last[antenna]),
-      .fft_k    (fft_k[antenna]),
-      .fft_data (antenna_bins),
-      .fft_tag  (fft_tag[antenna]),
-      .fft_exp  (fft_exp[antenna]),
-      .fft_ovf  (fft_ovf[antenna])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (win_valid),
+        .in_first (win_first),
+        .in_data  (win_data[antenna]),
+        .in_tag   (win_tag),
+        .ctx_slots(ctx_slots),
+        .fft_valid(fft_valid[antenna]),
+        .fft_first(fft_first[antenna]),
+        .fft_last (fft_last[antenna]),
+        .fft_k    (fft_k[antenna]),
+        .fft_data (antenna_bins),
+        .fft_tag  (fft_tag[antenna]),
+        .fft_exp  (fft_exp[antenna]),
+        .fft_ovf  (fft_ovf[antenna])
     );
 
     assign fft_data[antenna] = antenna_bins;
   end
 
   ck_bin_store #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_bin_store (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .fft_valid  (fft_valid[0]),
-    .fft_first  (fft_first[0]),
-    .fft_last   (fft_last[0]),
-    .fft_k      (fft_k[0]),
-    .fft_data   (fft_data),
-    .fft_tag    (fft_tag[0]),
-    .fft_exp    (fft_exp[0]),
-    .fft_ovf    (|fft_ovf),
-    .pilot_mask (pilot_mask),
-    .pilot_table(pilot_table),
-    .sym_ready  (sym_ready),
-    .sym_slot   (sym_slot),
-    .sym_tag    (sym_tag),
-    .sym_exp    (sym_exp),
-    .sym_ovf    (sym_ovf),
-    .pil_valid  (pil_valid),
-    .pil_index  (pil_index),
-    .pil_data   (pil_data),
-    .pil_tag    (pil_tag),
-    .ce_rd_en   (ce_rd_en),
-    .ce_rd_slot (ce_rd_slot),
-    .ce_rd_pair (ce_rd_pair),
-    .ce_rd_data (ce_rd_data),
-    .eq_rd_en   (eq_rd_en),
-    .eq_rd_slot (eq_rd_slot),
-    .eq_rd_pair (eq_rd_pair),
-    .eq_rd_data (eq_rd_data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fft_valid  (fft_valid[0]),
+      .fft_first  (fft_first[0]),
+      .fft_last   (fft_last[0]),
+      .fft_k      (fft_k[0]),
+      .fft_data   (fft_data),
+      .fft_tag    (fft_tag[0]),
+      .fft_exp    (fft_exp[0]),
+      .fft_ovf    (|fft_ovf),
+      .pilot_mask (pilot_mask),
+      .pilot_table(pilot_table),
+      .sym_ready  (sym_ready),
+      .sym_slot   (sym_slot),
+      .sym_tag    (sym_tag),
+      .sym_exp    (sym_exp),
+      .sym_ovf    (sym_ovf),
+      .pil_valid  (pil_valid),
+      .pil_index  (pil_index),
+      .pil_data   (pil_data),
+      .pil_tag    (pil_tag),
+      .ce_rd_en   (ce_rd_en),
+      .ce_rd_slot (ce_rd_slot),
+      .ce_rd_pair (ce_rd_pair),
+      .ce_rd_data (ce_rd_data),
+      .eq_rd_en   (eq_rd_en),
+      .eq_rd_slot (eq_rd_slot),
+      .eq_rd_pair (eq_rd_pair),
+      .eq_rd_data (eq_rd_data)
   );
 
   ck_chest #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_chest (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .ctx_slots  (ctx_slots),
-    .long_qpsk  (long_qpsk),
-    .pilot_mask (pilot_mask),
-    .pilot_table(pilot_table),
-    .sym_ready  (sym_ready),
-    .sym_slot   (sym_slot),
-    .sym_tag    (sym_tag),
-    .ce_rd_en   (ce_rd_en),
-    .ce_rd_slot (ce_rd_slot),
-    .ce_rd_pair (ce_rd_pair),
-    .ce_rd_data (ce_rd_data),
-    .corr_valid (corr_valid[0]),
-    .corr       (corr[0]),
-    .chest_done (chest_done),
-    .chest_pkt  (chest_pkt),
-    .chest_set  (chest_set),
-    .pilh_valid (pilh_valid),
-    .pilh_index (pilh_index),
-    .pilh_data  (pilh_data),
-    .ch_rd_en   (ch_rd_en),
-    .ch_rd_pair (ch_rd_pair),
-    .ch_rd_data (ch_rd_data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctx_slots  (ctx_slots),
+      .long_qpsk  (long_qpsk),
+      .pilot_mask (pilot_mask),
+      .pilot_table(pilot_table),
+      .sym_ready  (sym_ready),
+      .sym_slot   (sym_slot),
+      .sym_tag    (sym_tag),
+      .ce_rd_en   (ce_rd_en),
+      .ce_rd_slot (ce_rd_slot),
+      .ce_rd_pair (ce_rd_pair),
+      .ce_rd_data (ce_rd_data),
+      .corr_valid (corr_valid[0]),
+      .corr       (corr[0]),
+      .chest_done (chest_done),
+      .chest_pkt  (chest_pkt),
+      .chest_set  (chest_set),
+      .pilh_valid (pilh_valid),
+      .pilh_index (pilh_index),
+      .pilh_data  (pilh_data),
+      .ch_rd_en   (ch_rd_en),
+      .ch_rd_pair (ch_rd_pair),
+      .ch_rd_data (ch_rd_data)
   );
 
   ck_pilot_track #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_pilot_track (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .ctx_slots       (ctx_slots),
-    .pilot_table     (pilot_table),
-    .pil_valid       (pil_valid),
-    .pil_index       (pil_index),
-    .pil_data        (pil_data),
-    .pil_tag         (pil_tag),
-    .pilh_valid      (pilh_valid),
-    .pilh_index      (pilh_index),
-    .pilh_data       (pilh_data),
-    .chest_corr_valid(corr_valid[0]),
-    .chest_corr      (corr[0]),
-    .trk_valid       (trk_valid),
-    .trk_tag         (trk_tag),
-    .trk_phase       (trk_phase),
-    .trk_slope       (trk_slope),
-    .corr_valid      (corr_valid[1]),
-    .corr            (corr[1]),
-    .slip_valid      (slip_valid),
-    .slip            (slip_req),
-    .norm_ready      (norm_ready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx_slots       (ctx_slots),
+      .pilot_table     (pilot_table),
+      .pil_valid       (pil_valid),
+      .pil_index       (pil_index),
+      .pil_data        (pil_data),
+      .pil_tag         (pil_tag),
+      .pilh_valid      (pilh_valid),
+      .pilh_index      (pilh_index),
+      .pilh_data       (pilh_data),
+      .chest_corr_valid(corr_valid[0]),
+      .chest_corr      (corr[0]),
+      .trk_valid       (trk_valid),
+      .trk_tag         (trk_tag),
+      .trk_phase       (trk_phase),
+      .trk_slope       (trk_slope),
+      .corr_valid      (corr_valid[1]),
+      .corr            (corr[1]),
+      .slip_valid      (slip_valid),
+      .slip            (slip_req),
+      .norm_ready      (norm_ready)
   );
 
   ck_equalize #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_equalize (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .ctx_slots  (ctx_slots),
-    .pilot_mask (pilot_mask),
-    .sym_ready  (sym_ready),
-    .sym_slot   (sym_slot),
-    .sym_tag    (sym_tag),
-    .sym_exp    (sym_exp),
-    .trk_valid  (trk_valid),
-    .trk_tag    (trk_tag),
-    .trk_phase  (trk_phase),
-    .trk_slope  (trk_slope),
-    .eq_rd_en   (eq_rd_en),
-    .eq_rd_slot (eq_rd_slot),
-    .eq_rd_pair (eq_rd_pair),
-    .eq_rd_data (eq_rd_pairs),
-    .ch_rd_en   (ch_rd_en),
-    .ch_rd_pair (ch_rd_pair),
-    .ch_rd_data (ch_rd_pairs),
-    .beat_valid (beat_valid),
-    .beat       (beat),
-    .beat_pkt   (beat_pkt)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctx_slots (ctx_slots),
+      .pilot_mask(pilot_mask),
+      .sym_ready (sym_ready),
+      .sym_slot  (sym_slot),
+      .sym_tag   (sym_tag),
+      .sym_exp   (sym_exp),
+      .trk_valid (trk_valid),
+      .trk_tag   (trk_tag),
+      .trk_phase (trk_phase),
+      .trk_slope (trk_slope),
+      .eq_rd_en  (eq_rd_en),
+      .eq_rd_slot(eq_rd_slot),
+      .eq_rd_pair(eq_rd_pair),
+      .eq_rd_data(eq_rd_pairs),
+      .ch_rd_en  (ch_rd_en),
+      .ch_rd_pair(ch_rd_pair),
+      .ch_rd_data(ch_rd_pairs),
+      .beat_valid(beat_valid),
+      .beat      (beat),
+      .beat_pkt  (beat_pkt)
   );
 
   ck_cut_end u_cut_end (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .seq_abort (seq_abort),
-    .cut       (cut),
-    .cut_data  (cut_data),
-    .beat_valid(beat_valid),
-    .beat_first(beat.user.pkt_first),
-    .beat_last (beat.last),
-    .beat_pkt  (beat_pkt),
-    .end_now   (cut_end),
-    .lost      (cut_lost)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .seq_abort (seq_abort),
+      .cut       (cut),
+      .cut_data  (cut_data),
+      .beat_valid(beat_valid),
+      .beat_first(beat.user.pkt_first),
+      .beat_last (beat.last),
+      .beat_pkt  (beat_pkt),
+      .end_now   (cut_end),
+      .lost      (cut_lost)
   );
 
   // End a cut packet at the symbol buffer as a disable of one cycle does
   assign out_enable = enable && !cut_end;
 
   ck_out_buffer #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_out_buffer (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .enable        (out_enable),
-    .beat_valid    (beat_valid),
-    .beat          (beat),
-    .beat_pkt      (beat_pkt),
-    .m_axis_tvalid (m_axis_tvalid),
-    .m_axis_tready (m_axis_tready),
-    .m_axis_tdata  (m_axis_tdata),
-    .m_axis_tlast  (m_axis_tlast),
-    .m_axis_tuser  (m_axis_tuser),
-    .drop          (out_drop),
-    .early_end_lost(out_early_end_lost)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (out_enable),
+      .beat_valid    (beat_valid),
+      .beat          (beat),
+      .beat_pkt      (beat_pkt),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tuser  (m_axis_tuser),
+      .drop          (out_drop),
+      .early_end_lost(out_early_end_lost)
   );
 
   // Drive the gain strobes
-  assign agc_freeze = det_freeze;
+  assign agc_freeze  = det_freeze;
   assign agc_release = det_release || seq_release;
 
   // Collect status for the registers
@@ -654,17 +654,22 @@ module ck_ofdm_rx
   end
 
   // Assertions
-  data_after_channel_estimate : assert property (@(posedge clk) disable iff (!rst_n)
+  data_after_channel_estimate :
+  assert property (@(posedge clk) disable iff (!rst_n)
     sym_ready && sym_tag.kind == CK_KIND_DATA |-> chest_ready_q[sym_tag.pkt]);
-  pilots_after_normalizer : assert property (@(posedge clk) disable iff (!rst_n)
+  pilots_after_normalizer :
+  assert property (@(posedge clk) disable iff (!rst_n)
     pil_valid && pil_tag.kind == CK_KIND_DATA |-> norm_ready);
-  packet_done_of_framed_packet : assert property (@(posedge clk) disable iff (!rst_n)
+  packet_done_of_framed_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
     pkt_done |-> ctx_slots[pkt_done_pkt].num_data != '0);
-  fft_lanes_in_step : assert property (@(posedge clk) disable iff (!rst_n)
+  fft_lanes_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fft_valid == {NUM_ANT{fft_valid[0]}} && fft_first == {NUM_ANT{fft_first[0]}} &&
         fft_last == {NUM_ANT{fft_last[0]}} && fft_k == {NUM_ANT{fft_k[0]}} &&
         fft_exp == {NUM_ANT{fft_exp[0]}} && fft_tag == {NUM_ANT{fft_tag[0]}});
-  freeze_and_release_apart : assert property (@(posedge clk) disable iff (!rst_n)
+  freeze_and_release_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
     !(det_freeze && (det_release || seq_release)));
 
 endmodule

@@ -9,9 +9,7 @@ package ck_pkg;
   // Build configuration
   localparam int unsigned MAX_ANT = 4;
 
-  typedef struct packed {
-    int unsigned num_ant;
-  } ck_cfg_t;
+  typedef struct packed {int unsigned num_ant;} ck_cfg_t;
 
   localparam ck_cfg_t CK_CFG_SMALL = '{num_ant: 1};
   localparam ck_cfg_t CK_CFG_LARGE = '{num_ant: 4};
@@ -137,9 +135,9 @@ package ck_pkg;
   typedef ck_smooth_window_t [SMOOTH_HALF:0] ck_smooth_set_t;
 
   typedef struct packed {
-    logic                                          smooth_en;
-    logic [SMOOTH_NUM_THR-1:0][SMOOTH_THR_W-1:0]   smooth_thr;
-    ck_smooth_set_t [SMOOTH_SETS-1:0]              smooth_taps;
+    logic                                        smooth_en;
+    logic [SMOOTH_NUM_THR-1:0][SMOOTH_THR_W-1:0] smooth_thr;
+    ck_smooth_set_t [SMOOTH_SETS-1:0]            smooth_taps;
   } ck_chest_par_t;
 
   // Pilot tracker settings
@@ -199,7 +197,7 @@ package ck_pkg;
 
   // Output beat
   typedef struct packed {
-    logic [WEIGHT_W-1:0]  weight;
+    logic [WEIGHT_W-1:0] weight;
     logic signed [OUT_W-1:0] q;
     logic signed [OUT_W-1:0] i;
   } ck_lane_t;
@@ -242,32 +240,32 @@ package ck_pkg;
   localparam int unsigned FAIL_CODE_W = 3;
 
   typedef struct packed {
-    logic                       detect;
-    logic                       false_trig;
-    logic                       sync_fail;
-    logic                       pkt_done;
-    logic                       drop;
-    logic                       fft_ovf;
-    logic                       valid_mismatch;
-    logic                       early_end_lost;
-    logic                       align_overrun;
-    logic [MAX_ANT-1:0]         saturated;
-    logic                       coarse_valid;
-    logic signed [ANGLE_W-1:0]  coarse_angle;
-    logic                       residual_valid;
-    logic signed [NCO_W-1:0]    residual_delta;
-    logic                       decision_valid;
-    logic [FAIL_CODE_W-1:0]     fail_code;
-    logic [SIDX_W-1:0]          theta1;
-    logic [SIDX_W-1:0]          theta2;
-    logic [SIDX_W-1:0]          estimate;
-    logic                       exp_valid;
-    logic [EXP_W-1:0]           block_exp;
-    logic                       slip_early;
-    logic                       slip_late;
-    logic                       smooth_valid;
-    logic [SMOOTH_SET_W-1:0]    smooth_set;
-    logic [2:0]                 seq_state;
+    logic                      detect;
+    logic                      false_trig;
+    logic                      sync_fail;
+    logic                      pkt_done;
+    logic                      drop;
+    logic                      fft_ovf;
+    logic                      valid_mismatch;
+    logic                      early_end_lost;
+    logic                      align_overrun;
+    logic [MAX_ANT-1:0]        saturated;
+    logic                      coarse_valid;
+    logic signed [ANGLE_W-1:0] coarse_angle;
+    logic                      residual_valid;
+    logic signed [NCO_W-1:0]   residual_delta;
+    logic                      decision_valid;
+    logic [FAIL_CODE_W-1:0]    fail_code;
+    logic [SIDX_W-1:0]         theta1;
+    logic [SIDX_W-1:0]         theta2;
+    logic [SIDX_W-1:0]         estimate;
+    logic                      exp_valid;
+    logic [EXP_W-1:0]          block_exp;
+    logic                      slip_early;
+    logic                      slip_late;
+    logic                      smooth_valid;
+    logic [SMOOTH_SET_W-1:0]   smooth_set;
+    logic [2:0]                seq_state;
   } ck_status_t;
 
   // Correlator coefficient code: bit 1 is the sign, bit 0 selects magnitude 3

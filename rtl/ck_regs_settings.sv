@@ -32,7 +32,10 @@ module ck_regs_settings
   localparam logic [9:0] RESET_SEARCH_LEN = 10'd480;
   localparam logic [7:0] RESET_OUT_SCALE = 8'd45;
   localparam logic [7:0] RESET_WEIGHT_SCALE = 8'd16;
-  localparam logic [SMOOTH_NUM_THR-1:0][SMOOTH_THR_W-1:0] RESET_SMOOTH_THR = '{16'd64555, 16'd64946};
+  localparam logic [SMOOTH_NUM_THR-1:0][SMOOTH_THR_W-1:0] RESET_SMOOTH_THR = '{
+      16'd64555,
+      16'd64946
+  };
 
   // Low-pass smoothing windows, one per half-width in each set, each summing to 1024
   localparam ck_smooth_set_t [SMOOTH_SETS-1:0] RESET_SMOOTH_TAPS = '{
@@ -387,7 +390,7 @@ module ck_regs_settings
 
   // Word of a later set's tap, counted from the first word of set 1
   function automatic logic [SET_TAP_INDEX_W-1:0] set_tap_word(input int set, input int window,
-                                                             input int tap);
+                                                              input int tap);
     return SET_TAP_INDEX_W'(((set - 1) * SMOOTH_WINDOWS + window) * SMOOTH_WINDOWS + tap);
   endfunction
 
