@@ -40,6 +40,11 @@ set_keep_hierarchy -min_size 200
 set_design_rules -same_polarity
 
 link_design $top
+
+# Read the constraints as before placement
+# The constraints leave the reset out of timing when ck_before_placement
+# exists, because the reset net is not buffered until the layout.
+set ck_before_placement 1
 read_sdc $sdc
 
 # Aim synthesis a tenth of the period early

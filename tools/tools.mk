@@ -14,5 +14,9 @@ SYNTH_CMD = CK_SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" CK_SYNTH_THRE
 # Router that runs the layout flow's stages in place of OpenROAD
 PNR_EXE := $(shell command -v laypnr)
 
+# Router hook for the layout flow
+# Port delays on a virtual clock follow the arrival of the block's own tree.
+PNR_SETTINGS = POST_FLOORPLAN_TCL=$(abspath tools/pnr_floorplan_hook.tcl)
+
 # Equivalence of a unit's netlists with its RTL, at the slow corner's cells
 EQUIV_CMD = CK_EQUIV_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" tools/equiv.sh
