@@ -201,6 +201,13 @@ a freeze.
 Clock and reset
 ---------------
 
+You assert ``rst_n`` asynchronously and release it synchronously. It can fall
+at any time, with or without the clock running, and it must rise between
+50 ps and 350 ps after a rising edge of ``clk`` at the port. The block has no
+reset synchronizer of its own, so you supply one, clocked by ``clk``. The
+layout times the recovery and removal of every register against this window
+at the slow and fast corners.
+
 While ``rst_n`` is low, ``m_axis_tvalid``, ``agc_freeze``, ``agc_release``,
 ``irq`` and ``pready`` are low, and the input is ignored. Reset clears every
 register to its reset value, every counter and every table, and returns all

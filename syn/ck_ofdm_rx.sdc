@@ -1,6 +1,8 @@
 # Receive engine timing constraints, in picoseconds as the ASAP7 libraries
 
 set clock_period 1739
+set setup_uncertainty 50
+set hold_uncertainty 20
 set input_max 350
 set input_min 50
 set output_max 350
@@ -8,14 +10,42 @@ set output_min 50
 
 # Create the block clock
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Keep period jitter out of hold
+# A hold check compares launch and capture on the same edge, which see skew
+# but no period jitter, so hold takes a smaller margin than setup.
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
+
+# Time a unit's data ports against its neighbours
+# A unit laid out alone takes its data ports on a virtual clock, which the
+# layout keeps at the arrival of the unit's own clock tree, because the
+# neighbours that drive and load these ports sit on the same tree. The whole
+# receiver and the reset of every top stay on clk at the port.
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+if {[current_design] eq "ck_ofdm_rx"} {
+  set port_clock clk
+} else {
+  set port_clock neighbour_clk
+  create_clock -name $port_clock -period $clock_period
+  set_clock_uncertainty -setup $setup_uncertainty [get_clocks $port_clock]
+  set_clock_uncertainty -hold $hold_uncertainty [get_clocks $port_clock]
+}
 
 # Constrain data inputs and outputs
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock $port_clock $data_inputs
+set_input_delay -min $input_min -clock $port_clock $data_inputs
+set_output_delay -max $output_max -clock $port_clock [all_outputs]
+set_output_delay -min $output_min -clock $port_clock [all_outputs]
 
-# The reset tree is built after placement, so the reset input is not timed here.
-set_false_path -from [get_ports rst_n]
+# Constrain the reset release as a data input
+set_input_delay -max $input_max -clock clk [get_ports rst_n]
+set_input_delay -min $input_min -clock clk [get_ports rst_n]
+
+# Leave the reset out of synthesis timing
+# Synthesis sets ck_before_placement. Before placement the reset is one
+# unbuffered net to every register, so its recovery and removal slack mean
+# nothing there. The layout times rst_n once the net is buffered.
+if {[info exists ck_before_placement]} {
+  set_false_path -from [get_ports rst_n]
+}

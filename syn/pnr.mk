@@ -7,7 +7,7 @@ PNR_NETLIST ?= $(abspath $(BUILD))/synth/$(PNR_BUILD)/$(TOP).v
 PNR_HOME ?= $(abspath $(BUILD))/pnr/$(PNR_BUILD)
 PNR_RESULTS = $(PNR_HOME)/results/asap7/$(PNR_TOP)_$(PNR_BUILD)/base
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(PNR_HOME) FLOW_VARIANT=base OPENROAD_EXE=$(PNR_EXE) CK_BUILD=$(PNR_BUILD) CK_TOP=$(PNR_TOP) CK_NETLIST=$(PNR_NETLIST)
+  WORK_HOME=$(PNR_HOME) FLOW_VARIANT=base OPENROAD_EXE=$(PNR_EXE) $(PNR_SETTINGS) CK_BUILD=$(PNR_BUILD) CK_TOP=$(PNR_TOP) CK_NETLIST=$(PNR_NETLIST)
 
 .PHONY: pnr
 
@@ -21,7 +21,7 @@ pnr:
 	@test -f $(PNR_NETLIST) || { echo "pnr: $(PNR_NETLIST) is missing, run make synth SYNTH_BUILDS=$(PNR_BUILD)"; exit 1; }
 	@mkdir -p $(PNR_RESULTS)
 	@if ! cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || ! cmp -s syn/ck_ofdm_rx.sdc $(PNR_RESULTS)/1_2_yosys.sdc \
-	  || ! cmp -s syn/config.mk $(PNR_HOME)/config.mk; then \
+	  || ! cmp -s syn/config.mk $(PNR_HOME)/config.mk ; then \
 	  echo "pnr: new netlist, constraints or settings, starting from the floorplan"; \
 	  rm -rf $(PNR_HOME); \
 	  mkdir -p $(PNR_RESULTS); \

@@ -70,28 +70,51 @@ foreach inst $instances {
 }
 puts "pnr: $cells standard cells and $macros macros"
 sta::with_output_to_variable area_text {report_design_area}
-puts "pnr: [string trim $area_text]"
+if {![regexp {Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization} $area_text -> area utilisation]} {
+  puts "pnr: unparsed area report: [string trim $area_text]"
+  exit 1
+}
+puts "pnr: cell area $area um2, utilisation $utilisation%"
 
 # Report worst setup and hold slack at each corner
+# Recovery and removal count as setup and hold, and are also shown alone.
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
   foreach {check min_max} {setup max hold min} {
     set slack [sta::worst_slack_scene $scene $min_max]
+    if {abs($slack) > 1e6} {
+      puts "pnr: $corner $check has no timed path"
+      exit 1
+    }
     set slack_ps [sta::format_time $slack 1]
     puts "pnr: $corner $check worst slack $slack_ps ps ($wires)"
+
+    # Show the reset checks
+    set reset_check [dict get {max recovery min removal} $min_max]
+    sta::with_output_to_variable reset_text {
+      report_checks -path_group asynchronous -path_delay $min_max -corner $corner -digits 1
+    }
+    if {[regexp {(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)} $reset_text -> reset_slack]} {
+      puts "pnr: $corner $reset_check worst slack $reset_slack ps"
+    } elseif {[string match "*No paths found*" $reset_text] && [llength [get_ports -quiet rst_n]] == 0} {
+      puts "pnr: $corner $reset_check not checked, the top has no reset"
+    } else {
+      puts "pnr: no $reset_check check found at $corner"
+      exit 1
+    }
     if {$slack < 0} {
       lappend failures "$corner $check slack $slack_ps ps"
 
       # Name the worst failing path, with the whole path in the reports folder
       set path_report $::env(REPORTS_DIR)/ck_${stage}_${corner}_${check}.rpt
-      report_checks -path_delay $min_max -corner $corner -group_path_count 5 \
+      report_checks -path_delay $min_max -corner $corner -group_path_count 5 -sort_by_slack \
         -fields {slew cap fanout} -digits 1 > $path_report
       set handle [open $path_report r]
       while {[gets $handle line] >= 0} {
         if {[regexp {^(Startpoint|Endpoint): } $line]} {
           puts "pnr:   $line"
         }
-        if {[regexp {slack \(VIOLATED\)} $line]} {
+        if {[regexp {slack \((MET|VIOLATED)\)} $line]} {
           puts "pnr:   [string trim $line]"
           break
         }
@@ -109,14 +132,25 @@ if {$routed} {
     exit 1
   }
   set violations 0
+  set kinds [dict create]
+  set kind ""
   set handle [open $drc_report r]
   while {[gets $handle line] >= 0} {
-    if {[string match "violation type:*" [string trim $line]]} {
+    set line [string trim $line]
+    if {[regexp {^violation type: (.+)$} $line -> kind]} {
       incr violations
+    } elseif {[regexp {on Layer (\S+)$} $line -> layer] && $kind ne ""} {
+      dict incr kinds "$kind on $layer"
+    } elseif {$line ne "" && ![regexp {^(srcs:|congestion information:|bbox =|comment:)} $line]} {
+      puts "pnr: unparsed line in $drc_report: $line"
+      exit 1
     }
   }
   close $handle
   puts "pnr: $violations routing DRC violations"
+  dict for {where count} $kinds {
+    puts "pnr:   $count $where"
+  }
   if {$violations > 0} {
     lappend failures "$violations DRC violations"
   }
