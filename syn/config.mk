@@ -40,5 +40,15 @@ export NUM_CORES ?= 3
 # Keep the macros apart from the rows
 export MACRO_PLACE_HALO = 2 2
 
+# Place the receiver's macros by hand, pins facing open rows
+# Rows stop 4 um short of each macro's sides, which leaves the M4 pins room to
+# turn onto M3 and M5 before the first cells. The macros stand against the
+# west and east core edges, so the ports go on the north and south edges.
+ifeq ($(CK_TOP),ck_ofdm_rx)
+export MACRO_PLACEMENT_TCL = $(CK_SYN_DIR)/macro_place.tcl
+export MACRO_ROWS_HALO_X = 4
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+endif
+
 # The RAM macros are abstracts with no layout of their own, so their cells stay empty in the GDS.
 export GDS_ALLOW_EMPTY = fake.*
