@@ -50,5 +50,14 @@ export MACRO_ROWS_HALO_X = 4
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 endif
 
+# Block M5 along the pins of a unit's placed macros
+# A unit's ports take every track of the core edge, because a wide unit has
+# more ports than every second track gives.
+ifneq ($(CK_TOP),ck_ofdm_rx)
+export POST_MACRO_PLACE_TCL = $(CK_SYN_DIR)/macro_keepout.tcl
+export MACRO_ROWS_HALO_X = 4
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # The RAM macros are abstracts with no layout of their own, so their cells stay empty in the GDS.
 export GDS_ALLOW_EMPTY = fake.*

@@ -14,20 +14,21 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 # Lay out the synthesized netlist up to PNR_STAGE and report it
 # The flow would synthesize again on every call, so the netlist and SDC are
 # placed as its synthesis results and marked old with -o. A changed netlist,
-# SDC, config or macro placement clears the earlier layout instead, since the
+# SDC, config or macro script clears the earlier layout instead, since the
 # flow does not track them.
 pnr:
 	@test -n "$(PNR_EXE)" || { echo "pnr: the router is not installed"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "pnr: $(PNR_NETLIST) is missing, run make synth SYNTH_BUILDS=$(PNR_BUILD)"; exit 1; }
 	@mkdir -p $(PNR_RESULTS)
 	@if ! cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || ! cmp -s syn/ck_ofdm_rx.sdc $(PNR_RESULTS)/1_2_yosys.sdc \
-	  || ! cmp -s syn/config.mk $(PNR_HOME)/config.mk || ! cmp -s syn/macro_place.tcl $(PNR_HOME)/macro_place.tcl; then \
+	  || ! cmp -s syn/config.mk $(PNR_HOME)/config.mk \
+	  || ! cmp -s syn/macro_place.tcl $(PNR_HOME)/macro_place.tcl || ! cmp -s syn/macro_keepout.tcl $(PNR_HOME)/macro_keepout.tcl; then \
 	  echo "pnr: new netlist, constraints or settings, starting from the floorplan"; \
 	  rm -rf $(PNR_HOME); \
 	  mkdir -p $(PNR_RESULTS); \
 	  cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v; \
 	  cp syn/ck_ofdm_rx.sdc $(PNR_RESULTS)/1_2_yosys.sdc; \
-	  cp syn/config.mk syn/macro_place.tcl $(PNR_HOME)/; \
+	  cp syn/config.mk syn/macro_place.tcl syn/macro_keepout.tcl $(PNR_HOME)/; \
 	fi
 	@echo "pnr: $(PNR_TOP) of the $(PNR_BUILD) build up to $(PNR_STAGE)"
 	@start=$$(date +%s); \
