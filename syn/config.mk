@@ -34,6 +34,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# Leave hold a margin for extraction
+# Hold repair aims at the global-route estimate, and the extracted fast
+# corner came out up to 2 ps below it at a RAM macro's write address.
+export HOLD_SLACK_MARGIN = 15
+
 # Share the machine with other jobs
 export NUM_CORES ?= 3
 
