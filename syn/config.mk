@@ -34,11 +34,35 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# Leave hold a margin for extraction
+# Hold repair aims at the global-route estimate, and the extracted fast
+# corner came out up to 2 ps below it at a RAM macro's write address.
+export HOLD_SLACK_MARGIN = 15
+
 # Share the machine with other jobs
 export NUM_CORES ?= 3
 
 # Keep the macros apart from the rows
 export MACRO_PLACE_HALO = 2 2
+
+# Place the receiver's macros by hand, pins facing open rows
+# Rows stop 4 um short of each macro's sides, which leaves the M4 pins room to
+# turn onto M3 and M5 before the first cells. The macros stand against the
+# west and east core edges, so the ports go on the north and south edges.
+ifeq ($(CK_TOP),ck_ofdm_rx)
+export MACRO_PLACEMENT_TCL = $(CK_SYN_DIR)/macro_place.tcl
+export MACRO_ROWS_HALO_X = 4
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+endif
+
+# Block M5 along the pins of a unit's placed macros
+# A unit's ports take every track of the core edge, because a wide unit has
+# more ports than every second track gives.
+ifneq ($(CK_TOP),ck_ofdm_rx)
+export POST_MACRO_PLACE_TCL = $(CK_SYN_DIR)/macro_keepout.tcl
+export MACRO_ROWS_HALO_X = 4
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 
 # The RAM macros are abstracts with no layout of their own, so their cells stay empty in the GDS.
 export GDS_ALLOW_EMPTY = fake.*
