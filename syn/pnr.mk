@@ -39,19 +39,52 @@ pnr:
 
 # Prove a unit's synthesized and routed netlists equal to its RTL (outside CI)
 # The unit is synthesized and laid out alone from the same settings, because
-# the layout of the whole receiver is flat. Its layout checks count too.
-EQUIV_HOME = $(abspath $(BUILD))/equiv/$*
-EQUIV_RESULTS = $(abspath $(BUILD))/pnr/$*/results/asap7/ck_$*_small/base
+# the layout of the whole receiver is flat. Its layout checks count too. The
+# unit comes from the file list of PNR_BUILD, so its sizes follow that build.
+EQUIV_HOME = $(abspath $(BUILD))/equiv/$(PNR_BUILD)/$*
+EQUIV_PNR_HOME = $(abspath $(BUILD))/pnr/$(PNR_BUILD)_$*
+EQUIV_RESULTS = $(EQUIV_PNR_HOME)/results/asap7/ck_$*_$(PNR_BUILD)/base
 
 equiv-%:
 	@mkdir -p $(EQUIV_HOME)/in
-	@echo "equiv: synthesizing ck_$* with its stages"
-	@CK_SYNTH_STAGES=$(EQUIV_HOME)/in/stages $(SYNTH_CMD) ck_$* rtl/$(TOP)_small.f syn/ck_ofdm_rx.sdc $(EQUIV_HOME)/in > $(EQUIV_HOME)/synth.log 2>&1 || \
+	@echo "equiv: synthesizing ck_$* of the $(PNR_BUILD) build with its stages"
+	@CK_SYNTH_STAGES=$(EQUIV_HOME)/in/stages $(SYNTH_CMD) ck_$* rtl/$(TOP)_$(PNR_BUILD).f syn/ck_ofdm_rx.sdc $(EQUIV_HOME)/in > $(EQUIV_HOME)/synth.log 2>&1 || \
 	  { tail -n 20 $(EQUIV_HOME)/synth.log; echo "equiv: synthesis of ck_$* failed"; exit 1; }
 	@echo "equiv: laying out ck_$*"
 	@layout=0; \
-	$(MAKE) --no-print-directory pnr PNR_TOP=ck_$* PNR_NETLIST=$(EQUIV_HOME)/in/ck_$*.v PNR_HOME=$(abspath $(BUILD))/pnr/$* || layout=1; \
+	$(MAKE) --no-print-directory pnr PNR_TOP=ck_$* PNR_NETLIST=$(EQUIV_HOME)/in/ck_$*.v PNR_HOME=$(EQUIV_PNR_HOME) || layout=1; \
 	test -f $(EQUIV_RESULTS)/6_final.v || { echo "equiv: no routed netlist of ck_$*"; exit 1; }; \
 	cp $(EQUIV_RESULTS)/6_final.v $(EQUIV_HOME)/in/ck_$*_routed.v; \
-	$(EQUIV_CMD) ck_$* rtl/$(TOP)_small.f $(EQUIV_HOME) ck_$*.v ck_$*_routed.v || exit 1; \
+	$(EQUIV_CMD) ck_$* rtl/$(TOP)_$(PNR_BUILD).f $(EQUIV_HOME) ck_$*.v ck_$*_routed.v || exit 1; \
 	if [ $$layout -ne 0 ]; then echo "equiv: ck_$* is equivalent, but its layout checks failed"; exit 1; fi
+
+# Units under the receiver top, smaller ones first
+# The four antennas' FFTs are one module, so one layout of ck_fft stands for
+# each of them.
+PNR_UNITS ?= rx_ctrl input out_buffer framer regs align_buffer bin_store pilot_track derotate chest equalize detect timing fft
+UNITS_LOG = $(abspath $(BUILD))/units/$(PNR_BUILD)
+
+.PHONY: pnr-units
+
+# Lay out and prove each unit of PNR_BUILD in turn, then list every result
+# A unit that fails does not stop the others. Each unit's whole output stays
+# in its own log, and its layout and proof lines are repeated at the end.
+pnr-units:
+	@mkdir -p $(UNITS_LOG)
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  echo "pnr-units: $$unit of the $(PNR_BUILD) build, log in $(UNITS_LOG)/$$unit.log"; \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory equiv-$$unit > $(UNITS_LOG)/$$unit.log 2>&1; then \
+	    echo "pnr-units: $$unit passed in $$(( $$(date +%s) - start )) s"; \
+	  else \
+	    echo "pnr-units: $$unit FAILED in $$(( $$(date +%s) - start )) s"; \
+	    failed="$$failed $$unit"; \
+	  fi; \
+	done; \
+	for unit in $(PNR_UNITS); do \
+	  echo "pnr-units: results of $$unit"; \
+	  grep -E '^(pnr|equiv): ' $(UNITS_LOG)/$$unit.log | grep -v '^pnr:   ' | sed 's/^/  /'; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr-units: failed:$$failed"; exit 1; fi; \
+	echo "pnr-units: every unit of the $(PNR_BUILD) build passed"
