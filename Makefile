@@ -69,5 +69,8 @@ synth:
 # Lay out one build (outside CI)
 include syn/pnr.mk
 
+# Run the synthesized netlist in the simulator (outside CI)
+include dv/gate/gate.mk
+
 clean:
 	rm -rf $(BUILD)

@@ -68,9 +68,7 @@ module ck_ofdm_rx_tb
   logic                          m_axis_tlast;
   logic            [        2:0] m_axis_tuser;
 
-  ck_ofdm_rx #(
-      .CFG(CFG)
-  ) u_dut (
+  ck_ofdm_rx u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .ant_valid    (ant_valid),
