@@ -39,11 +39,13 @@ pnr:
 
 # Prove a unit's synthesized and routed netlists equal to its RTL (outside CI)
 # The unit is synthesized and laid out alone from the same settings, because
-# the layout of the whole receiver is flat. Its layout checks count too. The
-# unit comes from the file list of PNR_BUILD, so its sizes follow that build.
+# the layout of the whole receiver is flat. Its layout checks count too, and
+# a layout that fails after routing still reports its routed stage. The unit
+# comes from the file list of PNR_BUILD, so its sizes follow that build.
 EQUIV_HOME = $(abspath $(BUILD))/equiv/$(PNR_BUILD)/$*
 EQUIV_PNR_HOME = $(abspath $(BUILD))/pnr/$(PNR_BUILD)_$*
 EQUIV_RESULTS = $(EQUIV_PNR_HOME)/results/asap7/ck_$*_$(PNR_BUILD)/base
+EQUIV_PNR = PNR_TOP=ck_$* PNR_NETLIST=$(EQUIV_HOME)/in/ck_$*.v PNR_HOME=$(EQUIV_PNR_HOME)
 
 equiv-%:
 	@mkdir -p $(EQUIV_HOME)/in
@@ -52,7 +54,11 @@ equiv-%:
 	  { tail -n 20 $(EQUIV_HOME)/synth.log; echo "equiv: synthesis of ck_$* failed"; exit 1; }
 	@echo "equiv: laying out ck_$*"
 	@layout=0; \
-	$(MAKE) --no-print-directory pnr PNR_TOP=ck_$* PNR_NETLIST=$(EQUIV_HOME)/in/ck_$*.v PNR_HOME=$(EQUIV_PNR_HOME) || layout=1; \
+	$(MAKE) --no-print-directory pnr $(EQUIV_PNR) || layout=1; \
+	if [ $$layout -ne 0 ] && [ -f $(EQUIV_RESULTS)/5_route.odb ]; then \
+	  echo "equiv: the layout of ck_$* failed after routing, reporting the routed stage"; \
+	  $(MAKE) --no-print-directory pnr $(EQUIV_PNR) PNR_STAGE=route || true; \
+	fi; \
 	test -f $(EQUIV_RESULTS)/6_final.v || { echo "equiv: no routed netlist of ck_$*"; exit 1; }; \
 	cp $(EQUIV_RESULTS)/6_final.v $(EQUIV_HOME)/in/ck_$*_routed.v; \
 	$(EQUIV_CMD) ck_$* rtl/$(TOP)_$(PNR_BUILD).f $(EQUIV_HOME) ck_$*.v ck_$*_routed.v || exit 1; \
