@@ -12,10 +12,12 @@ SYNTH_THREADS ?= $(shell nproc)
 SYNTH_CMD = CK_SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" CK_SYNTH_THREADS=$(SYNTH_THREADS) gatesyn tools/synth.tcl
 
 # Cell models of a synthesized netlist in the simulator
-# The cells run without their timing paths and checks, from unknown state.
+# The cells run without their timing paths and checks, from unknown state,
+# on two threads, because the small build's netlist runs a few hundred times
+# slower than its RTL.
 ASAP7_CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_CELL_MODELS := $(sort $(wildcard $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(ASAP7_CELL_MODEL_DIR)/empty.v
-GATE_SIM_ARGS = -nospecify $(foreach model,$(ASAP7_CELL_MODELS),-v $(model))
+GATE_SIM_ARGS = -nospecify --threads 2 $(foreach model,$(ASAP7_CELL_MODELS),-v $(model))
 
 # Router that runs the layout flow's stages in place of OpenROAD
 PNR_EXE := $(shell command -v laypnr)
