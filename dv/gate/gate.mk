@@ -19,7 +19,7 @@ gate-cells:
 gate-test: gate-cells
 	$(SIM_RUN) --name gate_packet_$(GATE_BUILD) $(GATE_SOURCES) $(TOP_TB) --env CK_NUM_ANT=$(GATE_NUM_ANT) \
 	  --test-module test_top_packets --env 'COCOTB_TEST_FILTER=single_packet_then_valid_low' \
-	  --plusarg top_dir=$(GATE_DIR)/packet_$(GATE_BUILD)
+	  --plusarg top_dir=$(abspath $(BUILD))/sim/gate_packet_$(GATE_BUILD)
 
 # Start the netlist from unknown state and check its control outputs through reset
 gate-reset: gate-cells
