@@ -11,9 +11,11 @@ GATE_SOURCES = -f $(GATE_DIR)/cells.f -f dv/lib/macros.f --define CK_NUM_ANT=$(G
 # List the cell models and the simulator's settings for a netlist
 gate-cells:
 	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make synth SYNTH_BUILDS=$(GATE_BUILD)"; exit 1; }
+	@test $(words $(ASAP7_CELL_MODELS)) -gt 1 || { echo "gate: no cell models found"; exit 1; }
+	@for model in $(ASAP7_CELL_MODELS); do test -f $$model || { echo "gate: $$model is missing"; exit 1; }; done
 	@mkdir -p $(GATE_DIR)
 	@printf '%s\n' $(GATE_SIM_ARGS) > $(GATE_DIR)/cells.f
-	@echo "gate: $(words $(filter-out -v,$(GATE_SIM_ARGS))) cell model files and settings for $(GATE_NETLIST)"
+	@echo "gate: $(words $(ASAP7_CELL_MODELS)) cell model files for $(GATE_NETLIST)"
 
 # Run the single packet test on the netlist, every beat checked against the model
 gate-test: gate-cells
