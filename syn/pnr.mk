@@ -65,17 +65,18 @@ equiv-%:
 	$(EQUIV_CMD) ck_$* rtl/$(TOP)_$(PNR_BUILD).f $(EQUIV_HOME) ck_$*.v ck_$*_routed.v || exit 1; \
 	if [ $$layout -ne 0 ]; then echo "equiv: ck_$* is equivalent, but its layout checks failed"; exit 1; fi
 
-# Units under the receiver top, smaller ones first
+# Units under the receiver top, smallest first
 # The four antennas' FFTs are one module, so one layout of ck_fft stands for
 # each of them.
-PNR_UNITS ?= rx_ctrl input out_buffer framer regs align_buffer bin_store pilot_track derotate chest equalize detect timing fft
+PNR_UNITS ?= input out_buffer framer align_buffer rx_ctrl bin_store derotate regs pilot_track chest equalize detect timing fft
 UNITS_LOG = $(abspath $(BUILD))/units/$(PNR_BUILD)
 
 .PHONY: pnr-units
 
 # Lay out and prove each unit of PNR_BUILD in turn, then list every result
 # A unit that fails does not stop the others. Each unit's whole output stays
-# in its own log, and its layout and proof lines are repeated at the end.
+# in its own log, and its layout figures and proof results are repeated at
+# the end.
 pnr-units:
 	@mkdir -p $(UNITS_LOG)
 	@failed=""; \
@@ -91,7 +92,7 @@ pnr-units:
 	done; \
 	for unit in $(PNR_UNITS); do \
 	  echo "pnr-units: results of $$unit"; \
-	  grep -E '^(pnr|equiv): ' $(UNITS_LOG)/$$unit.log | grep -v '^pnr:   ' | sed 's/^/  /'; \
+	  grep -E '^(pnr|equiv): ' $(UNITS_LOG)/$$unit.log | grep -vE '^pnr:   |^pnr: (new|ck_)|^equiv: (verdict|writing|proving|synthesizing|laying)' | sed 's/^/  /'; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr-units: failed:$$failed"; exit 1; fi; \
 	echo "pnr-units: every unit of the $(PNR_BUILD) build passed"
