@@ -41,8 +41,8 @@ pnr:
 # Prove a unit's synthesized and routed netlists equal to its RTL (outside CI)
 # The unit is synthesized and laid out alone from the same settings, because
 # the layout of the whole receiver is flat. Its layout checks count too, and
-# a layout that fails after routing still reports its routed stage. The unit
-# comes from the file list of PNR_BUILD, so its sizes follow that build.
+# a layout flow that stops after routing still reports its routed stage. The
+# unit comes from the file list of PNR_BUILD, so its sizes follow that build.
 EQUIV_HOME = $(abspath $(BUILD))/equiv/$(PNR_BUILD)/$*
 EQUIV_PNR_HOME = $(abspath $(BUILD))/pnr/$(PNR_BUILD)_$*
 EQUIV_RESULTS = $(EQUIV_PNR_HOME)/results/asap7/ck_$*_$(PNR_BUILD)/base
@@ -56,8 +56,8 @@ equiv-%:
 	@echo "equiv: laying out ck_$*"
 	@layout=0; \
 	$(MAKE) --no-print-directory pnr $(EQUIV_PNR) || layout=1; \
-	if [ $$layout -ne 0 ] && [ -f $(EQUIV_RESULTS)/5_route.odb ]; then \
-	  echo "equiv: the layout of ck_$* failed after routing, reporting the routed stage"; \
+	if [ $$layout -ne 0 ] && [ -f $(EQUIV_RESULTS)/5_route.odb ] && grep -q '^make.*\*\*\*' $(EQUIV_PNR_HOME)/flow_finish.log; then \
+	  echo "equiv: the layout flow of ck_$* stopped after routing, reporting the routed stage"; \
 	  $(MAKE) --no-print-directory pnr $(EQUIV_PNR) PNR_STAGE=route || true; \
 	fi; \
 	test -f $(EQUIV_RESULTS)/6_final.v || { echo "equiv: no routed netlist of ck_$*"; exit 1; }; \
