@@ -22,6 +22,14 @@ formal:
 	$(PYTHON) dv/formal/run_proofs.py --build $(FORMAL_BUILD) --jobs $(FORMAL_JOBS) \
 	  --timeout $(FORMAL_TIMEOUT) $(FORMAL_PROOFS)
 
+# Run the proofs that are still open at their size (outside CI)
+FORMAL_OPEN := dv/formal/regs/regs_taps.sby
+
+.PHONY: formal-open
+formal-open:
+	$(PYTHON) dv/formal/run_proofs.py --build $(FORMAL_BUILD) --jobs $(FORMAL_JOBS) \
+	  --timeout $(FORMAL_TIMEOUT) $(FORMAL_OPEN)
+
 # Run the same properties as concurrent assertions in simulation
 formal-sva: $(FORMAL_SVA_TESTS)
 

@@ -268,11 +268,26 @@ module ck_regs_formal
     end
   end
 
+  // Split the set into its smoothing taps and the other fields
+  // The three tap sets hold most of the set's flops, and the solver proves the
+  // two parts apart far sooner than the whole set in one property.
+  ck_ctx_t ctx_next_fields;
+  ck_ctx_t ctx_q_fields;
+
+  always_comb begin
+    ctx_next_fields = ctx_next;
+    ctx_next_fields.chest.smooth_taps = '0;
+    ctx_q_fields = ctx_q;
+    ctx_q_fields.chest.smooth_taps = '0;
+  end
+
   // Commit properties
   always_comb begin
     if (started && rst_n && !in_reset_q) begin
       refused_commit_keeps_set : assert (!commit_refused_q || ctx_next == ctx_q);
-      set_changes_on_commit : assert (commit_accepted_q || ctx_next == ctx_q);
+      set_changes_on_commit : assert (commit_accepted_q || ctx_next_fields == ctx_q_fields);
+      taps_change_on_commit : assert (commit_accepted_q
+          || ctx_next.chest.smooth_taps == ctx_q.chest.smooth_taps);
       committed_fields : assert (!commit_accepted_q || (ctx_next.cp_long == fields_q.cp_long
           && ctx_next.num_data == fields_q.num_data && ctx_next.ant_mask == fields_q.ant_mask
           && ctx_next.timing.nc == fields_q.nc && ctx_next.timing.backoff == fields_q.backoff

@@ -1,0 +1,25 @@
+# package:
+
+[tasks]
+taps_change_on_commit
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --ignore-assertions ck_pkg_formal.sv ck_regs_pkg.sv ck_regs_settings.sv ck_regs_tables.sv ck_regs_report.sv ck_regs.sv --top ck_regs
+read_slang ck_pkg_formal.sv ck_regs_formal.sv --top ck_regs_formal
+prep -top ck_regs_formal
+chtype -map $shiftx $shift
+taps_change_on_commit: chformal -assert -remove c:* c:taps_change_on_commit %d
+
+[files]
+rtl/ck_regs_pkg.sv
+rtl/ck_regs_settings.sv
+rtl/ck_regs_tables.sv
+rtl/ck_regs_report.sv
+rtl/ck_regs.sv
+dv/formal/regs/ck_regs_formal.sv
