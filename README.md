@@ -183,7 +183,7 @@ from.
 | Sequencer laid out alone, both netlists proved equal to its RTL | proved, layout met | both proved, 0 DRC, WC/BC hold +34.7/+23.8 ps | netlist | `make equiv-rx_ctrl` |
 | Synthesized small netlist, single packet test (RTL before this round's changes) | every beat identical to the model | 576 of 576 beats identical, results and strobes match | netlist | `make gate-test` |
 | Synthesized small netlist started from unknown values | every control output known and idle after reset | 0 unknown and 0 active samples through 16 reset cycles and 64 idle cycles | netlist | `make gate-reset` |
-| `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 28.9 minutes on this 8-core machine, 105.3 minutes of CPU (coverage-rtl 30.5, test-ci 29.6, formal 26.3, mutants 11.9, lint 6.6, elab 0.4), 753 checks passed and 2 failed; the run's one undecided proof, since taken out of `make formal`, was stopped after 25 minutes, and the antenna mask test it counted as failed is now listed as known | CI | `make ci` |
+| `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 15.1 minutes on this 8-core machine, 90.7 minutes of CPU (coverage-rtl 26.3, test-ci 24.7, formal 24.0, mutants 10.2, lint 5.3, elab 0.3); 754 checks passed, 0 failed, 1 known | CI | `make ci` |
 
 ## Known issues
 
@@ -261,10 +261,9 @@ also in `dv/known_failures.txt`.
   disable, reset, stall, gap and slip tests run in `make
   test-top-large-repeats` outside CI, and the four-antenna top does not run
   under Verilator because its model takes over 2,000 s of CPU to build.
-- `make ci` has not been run on a 2-core machine. Its 105 minutes of CPU
-  on 8 cores suggest about an hour there, an estimate and not a
-  measurement. The figure was taken in a run that still held the open proof
-  above, and `make ci` has not been rerun since that proof left it.
+- `make ci` has not been run on a 2-core machine. Its 91 minutes of CPU
+  on 8 cores suggest about 50 minutes there if the steps keep both cores
+  busy, an estimate and not a measurement.
 - The layout, the unit layouts, the gate-level runs and the large build's
   synthesis come from the RTL before the smoothing set choice, the overrun
   cut and the fine-timing rule; `make synth SYNTH_BUILDS=small` is the only
