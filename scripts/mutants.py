@@ -220,6 +220,8 @@ def run(args):
     rows = [row for row in rows if row["unit"] in active]
     if args.unit:
         rows = [row for row in rows if row["unit"] in args.unit]
+    if args.row:
+        rows = [row for row in rows if row["id"] in args.row]
     waivers = read_waivers()
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
@@ -268,7 +270,8 @@ def main():
     draw_parser.add_argument("--unit", required=True)
     draw_parser.add_argument("--add", type=int, default=0)
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--unit", action="append")
+    run_parser.add_argument("--unit", action="append", help="run only the rows of this unit")
+    run_parser.add_argument("--row", action="append", help="run only the row with this id")
     args = parser.parse_args()
     sys.exit(draw(args) if args.command == "draw" else run(args))
 
