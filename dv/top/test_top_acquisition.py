@@ -31,6 +31,10 @@ TONE_LEAD = 300
 TONE_SAMPLES = 1360
 OLD_FALL_TIMEOUT = 2048
 
+# A tone at 10 MHz holds the plateau but stays below the reset confirm fraction
+CONFIRM_TONE_HZ = 10e6
+CONFIRM_TONE_SAMPLES = 800
+
 # Packet starts after the tone's trigger that the model loses, at 1,152 and at 2,048
 LOSS_FIRST = 486
 LOSS_LAST = 1099
@@ -142,11 +146,11 @@ async def late_trigger_cp128(dut):
     await late_trigger_case(dut, 1)
 
 
-def tone_then_packet_capture(tables, config, seed, tone_samples=TONE_SAMPLES):
-    """A tone at TONE_HZ after a silent lead, with the packet right behind it."""
+def tone_then_packet_capture(tables, config, seed, tone_samples=TONE_SAMPLES, tone_hz=TONE_HZ):
+    """A tone after a silent lead, with the packet right behind it."""
     sent, packet = capture(tables, config, seed, lead=0)
     n = np.arange(tone_samples)
-    tone = sent.rms * np.exp(2j * np.pi * TONE_HZ / tp.air.SAMPLE_RATE * n)
+    tone = sent.rms * np.exp(2j * np.pi * tone_hz / tp.air.SAMPLE_RATE * n)
     tone = np.concatenate([np.zeros(TONE_LEAD, complex), tone])
     noisy = tp.channel.add_noise(tone, SNR_DB, sent.rms, np.random.default_rng(3))
     held = tp.channel.quantize(noisy)[None, :]
@@ -212,4 +216,31 @@ async def tone_then_packet(dut):
     await configure(dut, apb, tables, config)
     runner = Runner(dut, what.replace(" ", "_"))
     await run_and_check(dut, apb, runner, samples, expected, what)
+    await check_assertions(dut)
+
+
+@cocotb.test()
+async def tone_without_confirm_then_packet(dut):
+    """A tone at 10 MHz holds the plateau through the accumulation and fails the confirm, and the packet is received."""
+    assert NUM_ANT == 1, f"the acquisition corners run on the one-antenna build, this one has {NUM_ANT}"
+    what = "tone without confirm"
+    tables = model_tables()
+    config = reset_settings()
+    samples = tone_then_packet_capture(tables, config, "top/acquisition/confirm", CONFIRM_TONE_SAMPLES,
+                                       CONFIRM_TONE_HZ)
+
+    # Expect the tone abandoned at the end of its accumulation, while it still holds the plateau
+    expected = tp.expected_single(samples, tables, config)
+    dut._log.info(f"{what}: model events {expected.events}")
+    trigger = expected.events[0][1]
+    abandon = trigger + config.detect.acc_len
+    assert expected.events[:2] == [("agc_freeze", trigger), ("false_trig", abandon)], (
+        f"{what}: the tone is not abandoned at the end of its accumulation")
+    assert abandon < TONE_LEAD + CONFIRM_TONE_SAMPLES, f"{what}: the tone ends before its accumulation does"
+    assert len(received(expected)) == 1 and expected.sync_failures == 0, f"{what}: the model lost the packet"
+
+    # Stream it and compare beats, strobes and results
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    await run_and_check(dut, apb, Runner(dut, what.replace(" ", "_")), samples, expected, what)
     await check_assertions(dut)

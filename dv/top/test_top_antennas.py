@@ -105,6 +105,23 @@ async def antenna_mask_change_back_to_back(dut):
 
 
 @cocotb.test()
+async def antenna_mask_one_antenna(dut):
+    """Antenna 2 alone in the mask, antenna 1 stuck and the masked valids toggling: a one-antenna packet."""
+    require_antennas()
+    tables = model_tables()
+    mask = 1 << 2
+    config = masked_config(mask, num_data=1)
+    clean = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/one_antenna"))
+    samples = tp.constant_antenna(clean, STUCK_ANTENNA, STUCK_VALUE)
+
+    # Toggle the valids of the three masked antennas, which the sample-cycle rule ignores
+    valid, pairs = tp.stimulus(samples, mask)
+    toggles = np.random.default_rng(504).integers(0, 16, len(valid)) & (BUILD_MASK & ~mask)
+    valid = valid | toggles
+    await one_packet(dut, tables, config, samples, "one antenna in the mask", stimulus=(valid, pairs))
+
+
+@cocotb.test()
 async def saturated_samples_per_antenna(dut):
     """Antennas overdriven by different gains: saturation counted per antenna, output equal to the model's."""
     require_antennas()

@@ -13,6 +13,9 @@ SHORT_PAIRS = 512
 SLIP_PPM = 400
 SLIP_SYMBOLS = 12
 
+# A sampling offset at which the first slip and the tracker's first NCO correction land on one window
+SLIP_WITH_CORRECTION_PPM = 150
+
 # Keep the input running until the tracker's late events, which follow the packet's last sample
 LONG_TAIL = 2400
 
@@ -188,6 +191,22 @@ async def slip_late_then_nco_correction(dut):
 async def slip_early_then_nco_correction(dut):
     """An early slip in mid-packet, then an NCO correction at a later window: beats equal to the model's."""
     await slip_then_correction(dut, SLIP_PPM, False, "early slip")
+
+
+@cocotb.test()
+async def slip_and_nco_correction_on_one_window(dut):
+    """A slip and the tracker's NCO correction land on the same window, without gaps: beats equal to the model's."""
+    what = "slip with correction"
+    tables = model_tables()
+    config, samples, expected = slip_packet(tables, SLIP_WITH_CORRECTION_PPM, "top/slip-correction")
+    windows = expected.packets[0].windows
+    both = [k for k in range(1, len(windows)) if windows[k].slip and windows[k].version != windows[k - 1].version]
+    assert both, f"{what}: no window of the model's packet takes a slip and a new NCO version at once"
+    dut._log.info(f"{what}: the model slips window {both[0]} and changes its NCO version")
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    await run_and_check(dut, apb, Runner(dut, what), samples, expected, what)
+    await check_assertions(dut)
 
 
 @cocotb.test()

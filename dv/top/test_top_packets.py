@@ -116,6 +116,33 @@ async def back_to_back_packets_new_settings(dut):
     await check_assertions(dut)
 
 
+@cocotb.test()
+async def six_symbols_one_nco_correction(dut):
+    """A 6-symbol packet lands the channel estimator's correction on its last window and drops the tracker's."""
+    tables = model_tables()
+    config = tp.settings(NUM_ANT, num_data=6)
+    samples = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/one_correction"))
+    expected = tp.expected_single(samples, tables, config)
+    assert len(expected.packets) == 1 and expected.packets[0].decision.ok, "the model did not receive the packet"
+
+    # Require one accepted correction at the last window and a later one discarded
+    packet = expected.packets[0]
+    last_window = config.num_data + 1
+    landed = [c.landing for c in packet.corrections if c.accepted]
+    dropped = [c.landing for c in packet.corrections if not c.accepted]
+    versions = [w.version for w in packet.windows]
+    changes = sum(1 for k in range(1, len(versions)) if versions[k] != versions[k - 1])
+    assert landed == [last_window] and changes == 1 and versions[-1] != versions[0], (
+        f"one correction: the model lands corrections at {landed} with window versions {versions}")
+    assert dropped and min(dropped) > last_window, f"one correction: the model drops corrections at {dropped}"
+    dut._log.info(f"one correction: model lands one at window {last_window}, drops those for windows {dropped}")
+
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    await run_and_check(dut, apb, Runner(dut, "one correction"), samples, expected, "one correction")
+    await check_assertions(dut)
+
+
 async def stall_run(runner, samples, stall):
     """Stream a capture with tready low for stall cycles from the first tvalid."""
     valid, pairs = tp.stimulus(samples, BUILD_MASK)
@@ -342,6 +369,44 @@ async def enable_cleared_mid_packet(dut):
     await apb.write_ok(REGS.REG_CTRL, REGS.CTRL_ENABLE)
     run_id = await runner.run(tp.stimulus(second, BUILD_MASK))
     await collect_beats(dut, runner, run_id, expected.beats, second.shape[1] // 2, "after disable")
+    await check_assertions(dut)
+
+
+@cocotb.test()
+async def enable_cleared_between_symbols(dut):
+    """Clearing enable after the first symbol has gone out and before the second is visible reports the lost mark."""
+    tables = model_tables()
+    config = tp.settings(NUM_ANT, num_data=3)
+    samples = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/disable-lost"))
+    expected = tp.expected_single(samples, tables, config)
+    assert len(expected.beats) == 3 * 192, f"disable between symbols: the model gave {len(expected.beats)} beats"
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    runner = Runner(dut, "disable-lost")
+
+    # Clear enable in the cycle after the first symbol's last beat, with tready always high
+    valid, pairs = tp.stimulus(samples, BUILD_MASK)
+    run_id = await runner.run((valid, pairs))
+    await wait_beats(dut, 150, len(valid) + DRAIN_MARGIN, "disable between symbols")
+    for _ in range(DRAIN_MARGIN):
+        await RisingEdge(dut.clk)
+        if int(dut.beat_count.value) >= 192:
+            break
+    await apb.write_ok(REGS.REG_CTRL, 0)
+    disable_cycle = int(dut.cycle.value)
+    await ClockCycles(dut.clk, config.period)
+
+    # Expect the first symbol unmarked, because its newest beat was already presented
+    beats = runner.beats(run_id)
+    assert len(beats) == 192, f"disable between symbols: {len(beats)} beats delivered, expected 192"
+    fail_on_beats(beats, expected.beats[:192], "disable between symbols")
+    status = await apb.read_ok(REGS.REG_STATUS)
+    assert status & REGS.STATUS_EARLY_END_LOST, f"disable between symbols: STATUS {status:#x} without EARLY_END_LOST"
+    assert not status & REGS.STATUS_DROP, f"disable between symbols: STATUS {status:#x} with DROP"
+    state = await apb.read_ok(REGS.REG_STATE)
+    assert state == 0, f"disable between symbols: STATE {state:#x}, expected idle"
+    check_strobes(runner.events(run_id), 1, 1, "disable between symbols")
+    dut._log.info(f"disable between symbols at cycle {disable_cycle}: 192 beats unmarked, EARLY_END_LOST set")
     await check_assertions(dut)
 
 

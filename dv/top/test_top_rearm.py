@@ -4,8 +4,14 @@ import cocotb
 import numpy as np
 
 import top_packets as tp
+from test_top_acquisition import decision_registers, watch_sync_failure
 from top_checks import BUILD_MASK, configure, model_tables, run_and_check, run_with_commit_after_trigger
 from top_env import NUM_ANT, Runner, check_assertions, start
+
+try:
+    from ck_model import timing
+except ImportError:
+    timing = None
 
 LEAD = 300
 TAIL = 300
@@ -17,6 +23,9 @@ C_RESUME = 38
 
 # Start the next packet early enough that its plateau is already held at the packet-end resume pair
 NEXT_OVERLAP = 256
+
+# Attenuation of a weak LS2, far below the reset peak fraction
+WEAK_LS2_DIVISOR = 8
 
 # Gap offsets before the resume pair and gap lengths in cycles
 REARM_GAPS = ((44, 1), (30, 60), (12, 10), (3, 2))
@@ -171,3 +180,65 @@ async def rearm_after_short_packet(dut):
 async def rearm_after_short_packet_gaps(dut):
     """The same two packets with gaps of 1 to 60 cycles before the packet-end re-arm: the model's beats."""
     await short_packet_case(dut, True)
+
+
+def ls2_changed_then_packet(tables, config, seed, change):
+    """Packet A cut after LS2, with change applied to its samples from the LS1 body on, and packet B behind it."""
+    a = tp.even(tp.packet_capture(tables, NUM_ANT, config, seed, packet=1, lead=LEAD))
+    ls1 = LEAD + 2 * SHORT_PAIRS
+    ls2 = ls1 + config.period
+    cut = ls2 + config.period
+    a = np.array(a[:, :cut], dtype=complex)
+    change(a, ls1, ls2, cut)
+    b = tp.packet_capture(tables, NUM_ANT, config, seed, packet=2, lead=LEAD, tail=TAIL)
+    return tp.even(np.concatenate([a, b], axis=1))
+
+
+async def failure_reason_case(dut, seed, change, reason_name, what):
+    """A sync failure of one reason, read from the result registers as it happens, then a packet as the model."""
+    assert timing is not None, "cannot compute expected values: ck_model.timing not importable"
+    reason = getattr(timing, reason_name)
+    tables = model_tables()
+    config = tp.settings(NUM_ANT, num_data=1)
+    samples = ls2_changed_then_packet(tables, config, seed, change)
+    expected = tp.expected_single(samples, tables, config)
+    dut._log.info(f"{what}: model events {expected.events}")
+    assert expected.sync_failures == 1 and len(expected.packets) == 2, f"{what}: the model's events differ"
+    failed, after = expected.packets
+    assert failed.decision.reason == reason and after.decision.ok, (
+        f"{what}: the model gives reasons {failed.decision.reason} and {after.decision.reason}")
+
+    # Stream both, read the failure's results as it happens, and compare everything after the run
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    seen = {}
+    addresses = list(decision_registers(failed))
+    watcher = cocotb.start_soon(watch_sync_failure(dut, apb, after.trigger // 2, addresses, seen))
+    await run_and_check(dut, apb, Runner(dut, what), samples, expected, what)
+    await watcher
+    assert "cycle" in seen, f"{what}: no sync failure in STATUS before the next packet's trigger"
+    wrong = [f"{address:#05x} reads {seen[address]:#x}, model {value:#x}"
+             for address, value in decision_registers(failed).items() if seen[address] != value]
+    assert not wrong, f"{what}: results of the failed decision differ: " + "; ".join(wrong)
+    dut._log.info(f"{what}: sync failure with reason {reason_name} as the model, next packet received bit for bit")
+    await check_assertions(dut)
+
+
+def silent_after_short(a, ls1, ls2, cut):
+    a[:, ls1:cut] = 0
+
+
+def weak_ls2(a, ls1, ls2, cut):
+    a[:, ls2:cut] = np.round(a[:, ls2:cut] / WEAK_LS2_DIVISOR)
+
+
+@cocotb.test()
+async def rearm_after_no_path(dut):
+    """Zero input from the LS1 prefix on leaves the LS1 search without a path: NO_PATH, then a packet."""
+    await failure_reason_case(dut, "top/rearm-no-path", silent_after_short, "REASON_NO_PATH", "no path")
+
+
+@cocotb.test()
+async def rearm_after_weak_ls2(dut):
+    """An LS2 an eighth of LS1's amplitude stays below the peak fraction: WEAK, then a packet."""
+    await failure_reason_case(dut, "top/rearm-weak", weak_ls2, "REASON_WEAK", "weak LS2")

@@ -55,7 +55,7 @@ $(eval $(call top_run,corners,small,test_top_corners,.))
 # Dead, stuck and overdriven antennas, the mask and valid disagreement
 $(eval $(call top_run,dead,large,test_top_antennas,dead_antenna))
 $(eval $(call top_run,stuck,large,test_top_antennas,stuck_antenna))
-$(eval $(call top_run,mask,large,test_top_antennas,antenna_mask_change))
+$(eval $(call top_run,mask,large,test_top_antennas,antenna_mask_(change|one)))
 $(eval $(call top_run,inputs,large,test_top_antennas,saturated|valid_mismatch))
 $(eval $(call top_run,antenna-reset,large,test_top_antennas,reset_mid,TOP_LARGE_REPEATS))
 
@@ -64,7 +64,7 @@ $(eval $(call top_run,gaps,small,test_top_gaps,gaps_in_short|gaps_in_ls1))
 $(eval $(call top_run,gaps-steps,small,test_top_gaps,gaps_in_ls2|gaps_across_timing))
 $(eval $(call top_run,gaps-b2b,small,test_top_gaps,gaps_between|reset_mid))
 $(eval $(call top_run,gaps-slips,small,test_top_gaps,gaps_across_pilot|gaps_across_slip))
-$(eval $(call top_run,slips,small,test_top_gaps,slip_late|slip_early))
+$(eval $(call top_run,slips,small,test_top_gaps,slip_late|slip_early|slip_and))
 $(eval $(call top_run,gaps-short,large,test_top_gaps,gaps_in_short,TOP_LARGE_REPEATS))
 $(eval $(call top_run,gaps-ls1,large,test_top_gaps,gaps_in_ls1,TOP_LARGE_REPEATS))
 $(eval $(call top_run,gaps-ls2,large,test_top_gaps,gaps_in_ls2,TOP_LARGE_REPEATS))
@@ -78,7 +78,7 @@ $(eval $(call top_run,gaps-reset,large,test_top_gaps,reset_mid,TOP_LARGE_REPEATS
 
 # Acquisition corners: a trigger late in the short section, a held tone before a packet
 $(eval $(call top_run,late-trigger,small,test_top_acquisition,late_trigger))
-$(eval $(call top_run,tone,small,test_top_acquisition,tone_then_packet))
+$(eval $(call top_run,tone,small,test_top_acquisition,tone_))
 
 # Saturation of masked antennas and valid disagreement while disabled
 $(eval $(call top_run,inputs-masked,large,test_top_inputs_rules,saturation_masked))
