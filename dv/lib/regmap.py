@@ -40,3 +40,7 @@ class RegisterMap:
             names, body = self.functions[key]
             return lambda *args: eval(body, {}, dict(zip(names, args)))
         raise AttributeError(name)
+
+    def tap_address(self, s, h, j):
+        """Register of tap j of the window for half-width h of smoothing set s."""
+        return self.REG_SMOOTH_TAP(h, j) if s == 0 else self.REG_SMOOTH_SET_TAP(s, h, j)

@@ -7,7 +7,6 @@ import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from ck_model import air, chest
-from top_checks import tap_address
 from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, idle_inputs, reset, start
 
 BUILD_MASK = (1 << NUM_ANT) - 1
@@ -16,7 +15,7 @@ BUILD_MASK = (1 << NUM_ANT) - 1
 SMOOTH_SETS = REGS.SMOOTH_SETS
 SMOOTH_WINDOWS = REGS.SMOOTH_HALF + 1
 SMOOTH_TAPS = REGS.SMOOTH_HALF + 1
-TAP_ADDRESSES = [tap_address(s, h, j) for s in range(SMOOTH_SETS) for h in range(SMOOTH_WINDOWS)
+TAP_ADDRESSES = [REGS.tap_address(s, h, j) for s in range(SMOOTH_SETS) for h in range(SMOOTH_WINDOWS)
                  for j in range(SMOOTH_TAPS)]
 COUNTERS = [0, 1, 2, 3, 4, 5, 6, 8, 9, 10, 11]
 
@@ -87,7 +86,7 @@ def reset_values():
     }
     taps = chest.reset_taps()
     for s, h, j in np.ndindex(taps.shape):
-        values[tap_address(s, h, j)] = int(taps[s, h, j]) & REGS.SMOOTH_TAP_MASK
+        values[REGS.tap_address(s, h, j)] = int(taps[s, h, j]) & REGS.SMOOTH_TAP_MASK
     for address in RESULTS:
         values[address] = 0
     for n in COUNTERS:

@@ -69,15 +69,10 @@ def setting_words(config):
     return words
 
 
-def tap_address(s, h, j):
-    """Register of tap j of the window for half-width h of smoothing set s."""
-    return REGS.REG_SMOOTH_TAP(h, j) if s == 0 else REGS.REG_SMOOTH_SET_TAP(s, h, j)
-
-
 def tap_words(taps):
     """Register words of every smoothing window, indexed [set][half-width][tap]."""
     taps = np.asarray(taps)
-    return {tap_address(s, h, j): int(taps[s, h, j]) & REGS.SMOOTH_TAP_MASK
+    return {REGS.tap_address(s, h, j): int(taps[s, h, j]) & REGS.SMOOTH_TAP_MASK
             for s in range(taps.shape[0]) for h in range(taps.shape[1]) for j in range(taps.shape[2])}
 
 

@@ -512,10 +512,6 @@ def committed_thresholds(dut):
     return [(value >> (16 * i)) & 0xFFFF for i in range(SMOOTH_SETS - 1)]
 
 
-def tap_address(s, h, j):
-    return REGS.REG_SMOOTH_TAP(h, j) if s == 0 else REGS.REG_SMOOTH_SET_TAP(s, h, j)
-
-
 @cocotb.test()
 async def smoothing_tap_map(dut):
     """Every tap word of every set lands in its own set, window and tap, and the thresholds in theirs."""
@@ -526,14 +522,14 @@ async def smoothing_tap_map(dut):
         for h in range(TAP_SETS):
             for j in range(TAP_SETS):
                 value = rng.randrange(-2048, 2048)
-                error = await apb.write(tap_address(s, h, j), value & 0xFFFFFFFF)
+                error = await apb.write(REGS.tap_address(s, h, j), value & 0xFFFFFFFF)
                 assert error == 0, f"set {s} tap {h},{j} write gave pslverr"
                 written[s][h][j] = value
         dut._log.info(f"set {s}: {TAP_SETS * TAP_SETS} tap words written")
     for s in range(SMOOTH_SETS):
         for h in range(TAP_SETS):
             for j in range(TAP_SETS):
-                data, error = await apb.read(tap_address(s, h, j))
+                data, error = await apb.read(REGS.tap_address(s, h, j))
                 assert error == 0
                 assert data == written[s][h][j] & REGS.SMOOTH_TAP_MASK, f"set {s} tap {h},{j} reads {data:#x}"
     dut._log.info("every tap word of every set reads back")
