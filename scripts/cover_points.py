@@ -8,6 +8,8 @@ import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
+from known_failures import read_known_failures
+
 ROOT = Path(__file__).resolve().parent.parent
 COVER_FILE = "cover_points.txt"
 HEADER = re.compile(r"^# cover points of ck_ofdm_rx, (\d+) antennas$")
@@ -57,11 +59,7 @@ def run_passed(folder):
     results = folder / "results.xml"
     if not results.exists():
         return False
-    known = set()
-    known_path = ROOT / "dv" / "known_failures.txt"
-    for line in known_path.read_text().splitlines():
-        if line.strip() and not line.startswith("#"):
-            known.add(line.split()[0])
+    known = read_known_failures()
     for case in ET.parse(results).getroot().iter("testcase"):
         bad = any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))
         if bad and f"{folder.name}.{case.get('name')}" not in known:

@@ -14,6 +14,8 @@ import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
+from known_failures import read_known_failures
+
 ROOT = Path(__file__).resolve().parent.parent
 
 MAKE_SETTINGS = ["VM_TRACE=0", "OPT_FAST=-O1", "OPT_SLOW=-O0"]
@@ -268,22 +270,11 @@ def build(args):
     return True
 
 
-def known_failures():
-    path = ROOT / "dv" / "known_failures.txt"
-    names = set()
-    if path.exists():
-        for line in path.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                names.add(line.split()[0])
-    return names
-
-
 def read_results(name, path):
     if not path.exists():
         print(f"coverage-sim: {name}: no results file {path}")
         return 0, 1, 0
-    expected = known_failures()
+    expected = read_known_failures()
     passed = failed = listed = 0
     for case in ET.parse(path).getroot().iter("testcase"):
         case_name = f"{name}.{case.get('name')}"
@@ -363,7 +354,7 @@ def run_plain(args, directory, build_dir, plusargs):
     status = subprocess.run([str(directory / args.top)] + plusargs, cwd=ROOT, env=env).returncode
     if status == 0:
         return 1, 0, 0
-    if args.name in known_failures():
+    if args.name in read_known_failures():
         print(f"coverage-sim: {args.name}: fails, listed in the known issues")
         return 0, 0, 1
     return 0, 1, 0

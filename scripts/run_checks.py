@@ -8,18 +8,14 @@ import subprocess
 import sys
 import time
 
+from known_failures import read_known_failures
+
 SIM_LINE = re.compile(r"^(?:sim: |verilator: )?([\w.-]+): (\d+) passed, (\d+) failed(?:, (\d+) known)?\b")
 PYTEST_LINE = re.compile(r"^=+ (.*) in [0-9.]+s.*=+$")
 MUTANT_LINE = re.compile(r"^mutants: (\d+) killed, (\d+) survived, (\d+) not run$")
 COVERAGE_LINE = re.compile(
     r"^coverage target (met|MISSED): lines ([0-9.]+)%, branches ([0-9.]+)%, cover points (\d+) of (\d+) hit, (\d+) waived"
 )
-KNOWN_FAILURES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv", "known_failures.txt")
-
-
-def listed_known(name):
-    with open(KNOWN_FAILURES) as handle:
-        return any(line.split()[:1] == [name] for line in handle if not line.startswith("#"))
 
 
 def start(target, jobs, folder):
@@ -152,7 +148,7 @@ def main():
     summary = [match for match in summary if match]
     if status == 0 and summary and summary[-1].group(1) == "met":
         passed += 1
-    elif summary and listed_known("coverage"):
+    elif summary and "coverage" in read_known_failures():
         print(f"checks: coverage {summary[-1].group(1)} its target but the run had failures, "
               "listed in the known issues", flush=True)
         known += 1
