@@ -9,6 +9,10 @@ import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
+sys.path.append(str(Path(__file__).resolve().parent.parent / "scripts"))
+
+from known_failures import read_known_failures  # noqa: E402
+
 
 def parse_args():
     parser = argparse.ArgumentParser()
@@ -63,22 +67,11 @@ def cocotb_environment(args, build_dir):
     return env
 
 
-def known_failures():
-    path = Path(__file__).resolve().parent.parent / "dv" / "known_failures.txt"
-    names = set()
-    if path.exists():
-        for line in path.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                names.add(line.split()[0])
-    return names
-
-
 def read_results(name, path):
     if not path.exists():
         print(f"sim: no results file {path}", file=sys.stderr)
         return 0, 1, 0
-    expected = known_failures()
+    expected = read_known_failures()
     root = ET.parse(path).getroot()
     passed = failed = listed = 0
     for case in root.iter("testcase"):
@@ -153,7 +146,7 @@ def main():
             failed = 1
     elif status == 0:
         passed, failed = 1, 0
-    elif args.name in known_failures():
+    elif args.name in read_known_failures():
         print(f"sim: {args.name}: fails, listed in the known issues")
         passed, failed, listed = 0, 0, 1
     else:
