@@ -122,8 +122,20 @@ module ck_ofdm_rx_tb
     end
   end
 
-  // Start a run, load its stimulus and open its records
+  // Record beats, start runs and step them
   always @(posedge clk) begin
+
+    // Record every accepted beat
+    // A beat taken at the edge that starts a run was offered in the previous
+    // run, so it goes to that run's records before they are closed.
+    if (rst_n && m_axis_tvalid && m_axis_tready && beats_file != 0) begin
+      $fdisplay(beats_file, "%0d %0d %h %0d %0d", beats_taken, clock_cycle, m_axis_tdata,
+                m_axis_tlast, m_axis_tuser);
+      $fflush(beats_file);
+      beats_taken <= beats_taken + 1;
+    end
+
+    // Start a run, load its stimulus and open its records
     if (run_start) begin
       if (beats_file != 0) $fclose(beats_file);
       if (events_file != 0) $fclose(events_file);
@@ -167,14 +179,6 @@ module ck_ofdm_rx_tb
       if (ready_running || m_axis_tvalid) begin
         ready_running <= 1'b1;
         if (ready_index < ready_length) ready_index <= ready_index + 1;
-      end
-
-      // Record every accepted beat
-      if (rst_n && m_axis_tvalid && m_axis_tready && beats_file != 0) begin
-        $fdisplay(beats_file, "%0d %0d %h %0d %0d", beats_taken, clock_cycle, m_axis_tdata,
-                  m_axis_tlast, m_axis_tuser);
-        $fflush(beats_file);
-        beats_taken <= beats_taken + 1;
       end
     end
   end

@@ -8,9 +8,10 @@ from cocotb.handle import Force, Release
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 import top_packets as tp
-from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, reset, start, unpack_lanes
-from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, STATE_RUN, STATE_SEARCH, check_strobes,
-                         collect_beats, configure, fail_on_beats, model_tables, packets_entered, release_reset,
+from top_env import (NUM_ANT, REGS, Apb, Runner, check_assertions, reset, start, unpack_lanes,
+                     wait_stimulus_done)
+from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, STATE_RUN, STATE_SEARCH, check_results, check_strobes,
+                         collect_beats, configure, fail_on_beats, model_tables, packets_entered, quiet, release_reset,
                          reset_alone_then_mid_packet, run_and_check, run_with_commit_after_trigger, setting_words,
                          strobe_rises, wait_beats)
 
@@ -96,6 +97,61 @@ async def input_gaps_and_random_ready(dut):
     await configure(dut, apb, tables, config)
     await run_and_check(dut, apb, Runner(dut, "gaps"), samples, expected, "gaps and random ready",
                         gaps=gaps, ready="random", seed=102)
+    await check_assertions(dut)
+
+
+@cocotb.test()
+async def second_run_during_output(dut):
+    """A run started in a cycle that hands over a beat of the previous run's packet loses no beat."""
+    tables = model_tables()
+    config = tp.settings(NUM_ANT, num_data=3)
+    a = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/second_run", packet=1))
+    b = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/second_run", packet=2, lead=0, tail=300))
+    samples = np.concatenate([a, b], axis=1)
+    expected = tp.expected_single(samples, tables, config)
+    assert len(expected.packets) == 2 and all(p.decision.ok for p in expected.packets), (
+        "the model did not receive both test packets")
+    first_beats = 192 * config.num_data
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    runner = Runner(dut, "second run")
+    valid, pairs = tp.stimulus(samples, BUILD_MASK)
+    split = a.shape[1] // 2
+
+    # Stream the first packet, then wait for a beat of its second symbol
+    first_run = await runner.run((valid[:split], pairs[:split]))
+    await wait_stimulus_done(dut, split + 100)
+    handed = False
+    for _ in range(DRAIN_MARGIN):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.beat_count.value) >= 192 and int(dut.m_axis_tvalid.value) and int(dut.m_axis_tready.value):
+            handed = True
+            break
+    assert handed, "second run: the first packet's second symbol never reached the output"
+
+    # Start the second packet's run at the edge that takes that beat
+    second_run = await runner.run((valid[split:], pairs[split:]))
+    start_cycle = runner.start_cycle(second_run)
+    before = runner.beats(first_run)
+    dut._log.info(f"second run: started at cycle {start_cycle}, {len(before)} beats in the first run")
+    assert len(before) < first_beats, "second run: the first packet had left the output before the second run"
+    want = len(expected.beats) - len(before)
+    await wait_beats(dut, want, len(valid) - split + DRAIN_MARGIN, "second run")
+    await quiet(dut, "second run")
+    after = runner.beats(second_run)
+
+    # Compare both runs' beats with the model as one stream
+    beats = before + after
+    fail_on_beats(beats, expected.beats, "second run")
+    assert len(beats) == len(expected.beats), f"second run: {len(beats)} beats, model {len(expected.beats)}"
+    assert before and before[-1].cycle == start_cycle, (
+        f"second run: no beat recorded at the start cycle {start_cycle}, the case missed its edge")
+    check_strobes(runner.events(first_run) + runner.events(second_run), expected.detections,
+                  expected.false_triggers + expected.sync_failures + packets_entered(expected, samples.shape[1]),
+                  "second run")
+    await check_results(apb, expected, "second run")
+    dut._log.info(f"second run: {len(before)} and {len(after)} beats match the model's {len(expected.beats)}")
     await check_assertions(dut)
 
 

@@ -129,11 +129,7 @@ def read_distances(packet):
 
 
 async def stream_in_runs(dut, runner, valid, pairs, expected_beats, what):
-    """Play a long stimulus in as few runs as the harness memory allows and collect every beat and event.
-
-    The harness does not record a beat taken in the cycle that starts a run, so a stream that continues across a
-    run boundary can lose one.
-    """
+    """Play a long stimulus in as few runs as the harness memory allows and collect every beat and event."""
     run_ids = []
     for first in range(0, len(valid), HARNESS_CYCLES):
         last = min(first + HARNESS_CYCLES, len(valid))
