@@ -169,12 +169,21 @@ def saturated_pairs(samples, ant_mask):
     return counts
 
 
-def _masked(samples, ant_mask):
+def _masked(samples, ant_mask, segments=None):
+    """Zero every antenna where the active mask clears it.
+
+    segments, when given, lists (first sample, mask) in sample order and
+    replaces ant_mask, each mask holding until the next segment's first sample.
+    """
     samples = np.atleast_2d(np.asarray(samples))
     out = samples.copy()
-    for a in range(samples.shape[0]):
-        if not (ant_mask >> a) & 1:
-            out[a] = 0
+    if segments is None:
+        segments = [(0, ant_mask)]
+    ends = [first for first, _ in segments[1:]] + [samples.shape[1]]
+    for (first, mask), end in zip(segments, ends):
+        for a in range(samples.shape[0]):
+            if not (mask >> a) & 1:
+                out[a, first:end] = 0
     return out
 
 
@@ -206,9 +215,12 @@ def pilot_exit_cycles(pilot_mask, first_output):
     return cycles
 
 
-def prepare(samples, tables, config):
-    """Mask the antennas and compute the detector's metrics once for a capture."""
-    masked = _masked(samples, config.ant_mask)
+def prepare(samples, tables, config, segments=None):
+    """Mask the antennas and compute the detector's metrics once for a capture.
+
+    segments, when given, lists the active masks as (first sample, mask).
+    """
+    masked = _masked(samples, config.ant_mask, segments)
     return masked, detect.metrics(masked, tables.short_coef, config.detect)
 
 
@@ -267,7 +279,9 @@ def receive_packets(samples, tables, configs, ready=None, enable=None):
     stays committed for every later packet. ready and enable give
     m_axis_tready and enable per cycle, as a sequence indexed by cycle or a
     dict, high where absent. Cycle c is the cycle in which the antenna ports
-    carry pair c. Enable acts on the symbol buffer only.
+    carry pair c. Enable acts on the symbol buffer only. A packet's antenna
+    mask holds from the pair that the ports carry in the cycle of the re-arm
+    before it. The first configuration's mask holds from the start.
     """
     configs = list(configs)
     count = np.atleast_2d(np.asarray(samples)).shape[1]
@@ -277,12 +291,18 @@ def receive_packets(samples, tables, configs, ready=None, enable=None):
     framer = FramerState()
     search = 0
     previous = None
+    segments = [(0, configs[0].ant_mask)]
 
     while True:
         config = configs[min(len(result.packets), len(configs) - 1)]
-        key = (config.ant_mask, repr(config.detect))
+
+        # Switch the mask at the pair on the ports in the re-arm cycle
+        # The detector's first windows after a re-arm still hold samples taken under the last packet's mask.
+        if config.ant_mask != segments[-1][1]:
+            segments.append((2 * (search // 2 + INPUT_LATENCY), config.ant_mask))
+        key = (tuple(segments), repr(config.detect))
         if key not in prepared:
-            prepared[key] = prepare(samples, tables, config)
+            prepared[key] = prepare(samples, tables, config, segments)
         masked, metrics = prepared[key]
 
         # Acquire the next packet

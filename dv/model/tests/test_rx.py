@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from ck_model import air, channel, float_rx, rx, timing
+from ck_model import air, channel, common, detect, float_rx, rx, timing
 
 
 def settings(num_data):
@@ -96,6 +96,36 @@ def test_dead_antenna_in_four():
         ideal = float_rx.evm_db(float_rx.float_receive(capture, packet, tables), packet.data)
         print(f"dead antenna ({mode}): EVM fixed {fixed:.2f} dB, float {ideal:.2f} dB")
         assert fixed < ideal + 1.5
+
+
+def test_mask_switches_at_the_rearm():
+    tables = air.make_tables()
+    first, second = settings(2), settings(3)
+    second.ant_mask = 0b0110
+    captures = []
+    for number, config in ((1, first), (2, second)):
+        sent = air.transmit(tables, config.num_data, modulation="16qam", seed="test/rx/mask", packet=number,
+                            lead=300 if number == 1 else 0, tail=0 if number == 1 else 300)
+        captures.append(channel.receive(sent, num_ant=4, profile="indoor", snr_db=25.0, offset_hz=1.5e6,
+                                        seed="test/rx/mask", index=number, dead=[0] if number == 2 else []).samples)
+    captures[1][3] = 300 - 200j
+    samples = np.concatenate(captures, axis=1)
+    result = rx.receive_packets(samples, tables, [first, second])
+    assert len(result.packets) == 2 and all(p.decision.ok for p in result.packets)
+
+    # Search with the first mask up to the pair on the ports in the re-arm cycle
+    switch = 2 * result.packets[0].rearm
+    search = 2 * (result.packets[0].rearm - rx.INPUT_LATENCY)
+    triggers = {}
+    for name, segments in (("switched", [(0, first.ant_mask), (switch, second.ant_mask)]),
+                           ("whole", [(0, second.ant_mask)])):
+        masked, metrics = rx.prepare(samples, tables, second, segments)
+        found = detect.detect(masked, tables.short_coef, second.detect, start=search,
+                              angle_of=lambda x, y: common.cordic_angle(x, y, 20, 16), met=metrics)
+        triggers[name] = found.acquisition.trigger
+    print(f"second trigger {result.packets[1].trigger}, re-arm at sample {switch}, detector alone {triggers}")
+    assert triggers["whole"] != triggers["switched"]
+    assert result.packets[1].trigger == triggers["switched"]
 
 
 def single_capture(num_data, cp=64, tail=1500, seed="test/rx/end"):
