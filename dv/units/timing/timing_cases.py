@@ -78,6 +78,8 @@ CASES = [
     Case("peak_below_fraction", pattern=(4, 2), snr_db=200.0, peak_frac=65, expect=REASON_WEAK),
     Case("equal_echoes_8_40", paths=[(0, 0.5), (8, 1.0), (40, 1.0)], snr_db=10.0, nc=48,
          isi_free=True),
+    Case("theta_at_window_ends", pattern=(4, 4), snr_db=200.0, nc=48, search_len=79),
+    Case("theta_at_window_ends_odd", pattern=(4, 4), snr_db=200.0, nc=48, search_len=79, lead=201),
     Case("gaps_and_wrap", paths=[(0, 0.5), (40, 1.0)], snr_db=10.0, nc=48, gap_rate=0.3,
          pidx_base=(0x10000 - 1300) // 2, isi_free=True),
     Case("abort_and_reopen", paths=[(0, 0.7), (5, 1.0)], nc=16, abort_after=20),
@@ -104,9 +106,12 @@ CASES = [
 LARGE_ONLY = [
     Case("dead_antenna", paths=[(0, 0.5), (40, 1.0)], snr_db=10.0, nc=48, dead=(3,),
          isi_free=True),
+    Case("theta_at_window_ends_antennas_1_2", pattern=(4, 4), snr_db=200.0, nc=48, search_len=79, lead=201,
+         dead=(0, 3)),
 ]
 
-LARGE_CASES = ["weak_first_echo_40", "no_sign_flip", "gaps_and_wrap", "nc_64_cp_128", "dead_antenna"]
+LARGE_CASES = ["weak_first_echo_40", "no_sign_flip", "gaps_and_wrap", "nc_64_cp_128", "dead_antenna",
+               "theta_at_window_ends", "theta_at_window_ends_antennas_1_2"]
 
 
 def settings_of(case):
