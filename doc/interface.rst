@@ -125,7 +125,11 @@ samples is saturated.
 An antenna that is cleared in the active mask is removed from every sum
 (detection, timing energy, channel estimation and combining). Its samples are
 replaced by zero at the input, ahead of the saturation test, so its saturation
-counter does not count while the antenna is cleared in the active mask.
+counter does not count while the antenna is cleared in the active mask. The
+active mask is the packet's own from its trigger until the detector is
+re-armed. The committed mask then takes over at the second pair after the one
+at which the detector resumes its search, so input gaps around the re-arm
+never move the switch.
 
 Air interface
 -------------

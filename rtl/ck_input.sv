@@ -9,6 +9,8 @@ module ck_input
     input  logic                              rst_n,
     input  logic                              enable,
     input  logic            [CFG.num_ant-1:0] ant_mask,
+    input  logic                              rearm,
+    input  logic            [     PIDX_W-1:0] rearm_pidx,
     input  logic            [CFG.num_ant-1:0] ant_valid,
     input  ck_sample_pair_t                   ant_data      [CFG.num_ant],
     output logic                              smp_valid,
@@ -19,6 +21,7 @@ module ck_input
 );
 
   localparam int unsigned NUM_ANT = CFG.num_ant;
+  localparam logic [PIDX_W-1:0] SWITCH_LEAD = PIDX_W'(2);
   localparam logic signed [SAMPLE_W-1:0] FULL_SCALE_LOW = -(2 ** (SAMPLE_W - 1));
   localparam logic signed [SAMPLE_W-1:0] FULL_SCALE_HIGH = 2 ** (SAMPLE_W - 1) - 1;
 
@@ -35,6 +38,11 @@ module ck_input
   logic mismatch;
   logic [NUM_ANT-1:0] at_full_scale;
   logic [PIDX_W-1:0] pidx_q;
+  logic hold_q;
+  logic [NUM_ANT-1:0] held_mask_q;
+  logic [PIDX_W-1:0] switch_pidx_q;
+  logic holding;
+  logic [NUM_ANT-1:0] use_mask;
 
   // Test one component against both full-scale codes
   function automatic logic is_full_scale(input logic signed [SAMPLE_W-1:0] value);
@@ -58,10 +66,31 @@ module ck_input
     data_q <= ant_data;
   end
 
+  // Keep the last mask for the pairs before the switch pair
+  // The sequencer hands over the next packet's mask in the re-arm cycle, and input gaps decide
+  // how many of the pairs up to rearm_pidx + 1 have entered by then. Every pair before
+  // rearm_pidx + 2 keeps the last mask, so the gaps never move the switch.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      held_mask_q <= '0;
+      switch_pidx_q <= '0;
+    end else if (rearm) begin
+      hold_q <= enable_q;
+      held_mask_q <= use_mask;
+      switch_pidx_q <= rearm_pidx + SWITCH_LEAD;
+    end else if (!enable_q || !holding) begin
+      hold_q <= 1'b0;
+    end
+  end
+
+  assign holding = hold_q && pidx_q != switch_pidx_q;
+  assign use_mask = holding ? held_mask_q : mask_q;
+
   // Decide the sample cycle
-  assign enabled_valid = valid_q & mask_q;
-  assign any_enabled = |mask_q;
-  assign all_valid = enabled_valid == mask_q;
+  assign enabled_valid = valid_q & use_mask;
+  assign any_enabled = |use_mask;
+  assign all_valid = enabled_valid == use_mask;
   assign any_valid = |enabled_valid;
   assign sample_cycle = enable_q && any_enabled && all_valid;
   assign mismatch = enable_q && any_valid && !all_valid;
@@ -89,7 +118,7 @@ module ck_input
     end else begin
       smp_valid <= sample_cycle;
       valid_mismatch <= mismatch;
-      sat_strobe <= sample_cycle ? at_full_scale & mask_q : '0;
+      sat_strobe <= sample_cycle ? at_full_scale & use_mask : '0;
       if (sample_cycle) begin
         pidx_q <= pidx_q + 1'b1;
       end
@@ -103,7 +132,7 @@ module ck_input
   // Zero the masked antennas
   for (genvar a = 0; a < NUM_ANT; a++) begin : g_data
     always_ff @(posedge clk) begin
-      smp_data[a] <= mask_q[a] ? data_q[a] : ck_sample_pair_t'('0);
+      smp_data[a] <= use_mask[a] ? data_q[a] : ck_sample_pair_t'('0);
     end
   end
 
@@ -126,6 +155,16 @@ module ck_input
   endproperty
   assert property (p_mismatch_not_sample)
   else $error("ck_input: a valid disagreement was taken as a sample cycle");
+
+  logic [PIDX_W-1:0] switch_ahead;
+
+  assign switch_ahead = switch_pidx_q - pidx_q;
+
+  property p_switch_not_passed;
+    @(posedge clk) disable iff (!rst_n) hold_q |-> !switch_ahead[PIDX_W-1];
+  endproperty
+  assert property (p_switch_not_passed)
+  else $error("ck_input: the pair count passed the mask switch pair");
 
   property p_saturation_in_sample;
     @(posedge clk) disable iff (!rst_n) |sat_strobe |-> smp_valid;

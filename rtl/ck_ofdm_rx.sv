@@ -238,6 +238,8 @@ module ck_ofdm_rx
       .rst_n         (rst_n),
       .enable        (enable),
       .ant_mask      (active_mask[NUM_ANT-1:0]),
+      .rearm         (rearm),
+      .rearm_pidx    (rearm_pidx),
       .ant_valid     (ant_valid),
       .ant_data      (ant_samples),
       .smp_valid     (smp_valid),

@@ -328,7 +328,11 @@ Packet bit and contexts
 
 Antenna mask
    ``ant_mask`` is ``ctx_slots[cur_pkt].ant_mask`` in acquisition, fine
-   search and run, and ``ctx_next.ant_mask`` in idle and search.
+   search and run, and ``ctx_next.ant_mask`` in idle and search. At a
+   re-arm the input stage keeps the previous mask up to the pair before
+   ``rearm_pidx + 2`` and takes the new one from that pair on, whatever the
+   input gaps. The detector's first windows after a re-arm can therefore
+   hold samples taken under the previous packet's mask.
 
 Re-arm index
    In run, the sequencer tracks the input stream ``smp_valid``,

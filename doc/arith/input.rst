@@ -30,6 +30,10 @@ Ports
    * - ``enable``
      - in
      - Level. While low there are no sample cycles and no strobes.
+   * - ``rearm``, ``rearm_pidx``
+     - in
+     - Strobe and resume pair of the sequencer's re-arm, which hands over
+       the next packet's mask.
    * - ``smp_valid``
      - out
      - The pair on ``smp_data`` belongs to a sample cycle.
@@ -55,7 +59,8 @@ registered again, so a pair presented on the antenna ports in cycle ``t``
 appears on ``smp_*`` in cycle ``t + 2``. The strobes that belong to that
 pair appear in the same cycle as it.
 
-Let ``M`` be the registered ``ant_mask``. A cycle is a
+Let ``M`` be the mask in use, which is the registered ``ant_mask`` except
+while a re-arm holds the previous mask (see below). A cycle is a
 sample cycle when ``enable`` is high, ``M`` is not zero and ``ant_valid[a]``
 is high for every ``a`` in ``M``. A valid disagreement is a cycle in which
 ``enable`` is high and the enabled antennas have both high and low valids.
@@ -71,6 +76,24 @@ cycle. It neither resets nor advances while ``enable`` is low.
 the registered pair of every enabled antenna, so take data only with
 ``smp_valid``.
 
+Mask switch at a re-arm
+-----------------------
+
+The sequencer moves ``ant_mask`` to the next packet's mask in the cycle of
+``rearm``. Which pairs have entered by then depends on the input gaps, so
+the input stage switches by pair index instead. The switch pair is
+``rearm_pidx + 2`` (modulo 2^15). Without gaps it is the pair on the antenna
+ports in the cycle of ``rearm``.
+
+When ``rearm`` is high in cycle ``t`` and ``enable`` was high in cycle
+``t - 1``, the mask in use for the ports of cycle ``t - 1`` is held. The
+ports of cycle ``t`` and of every later cycle use the held mask in place of
+``ant_mask`` for as long as the pair counter is not the switch pair, that
+is, for every cycle whose pair would take an index before it. The first
+cycle whose pair would take the switch pair ends the hold, and so do a cycle
+with ``enable`` low and a reset. The sequencer never names a switch pair
+that the counter has already passed, which an assertion checks.
+
 Saturation counting
 -------------------
 
@@ -84,5 +107,6 @@ not the number of samples.
 Reset
 -----
 
-The reset clears the pair counter, ``smp_valid`` and both strobes. The data
+The reset clears the pair counter, ``smp_valid``, both strobes and the held
+mask. The data
 registers are not reset.

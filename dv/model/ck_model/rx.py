@@ -31,6 +31,7 @@ EQUALIZE_LATENCY = 25
 # Rules counted in samples, so that input gaps change no result
 ORIGIN_PAIRS = derotate.ORIGIN_PAIRS
 LANDING_WINDOWS = derotate.LAND_DISTANCE
+MASK_SWITCH_PAIRS = 2
 PIDX_W = 15
 CHEST_WINDOW = 1
 
@@ -280,7 +281,7 @@ def receive_packets(samples, tables, configs, ready=None, enable=None):
     m_axis_tready and enable per cycle, as a sequence indexed by cycle or a
     dict, high where absent. Cycle c is the cycle in which the antenna ports
     carry pair c. Enable acts on the symbol buffer only. A packet's antenna
-    mask holds from the pair that the ports carry in the cycle of the re-arm
+    mask holds from the second pair after the resume pair of the re-arm
     before it. The first configuration's mask holds from the start.
     """
     configs = list(configs)
@@ -296,10 +297,10 @@ def receive_packets(samples, tables, configs, ready=None, enable=None):
     while True:
         config = configs[min(len(result.packets), len(configs) - 1)]
 
-        # Switch the mask at the pair on the ports in the re-arm cycle
+        # Switch the mask at the second pair after the resume pair
         # The detector's first windows after a re-arm still hold samples taken under the last packet's mask.
         if config.ant_mask != segments[-1][1]:
-            segments.append((2 * (search // 2 + INPUT_LATENCY), config.ant_mask))
+            segments.append((2 * (search // 2 + MASK_SWITCH_PAIRS), config.ant_mask))
         key = (tuple(segments), repr(config.detect))
         if key not in prepared:
             prepared[key] = prepare(samples, tables, config, segments)

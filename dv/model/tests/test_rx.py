@@ -113,9 +113,10 @@ def test_mask_switches_at_the_rearm():
     result = rx.receive_packets(samples, tables, [first, second])
     assert len(result.packets) == 2 and all(p.decision.ok for p in result.packets)
 
-    # Search with the first mask up to the pair on the ports in the re-arm cycle
-    switch = 2 * result.packets[0].rearm
-    search = 2 * (result.packets[0].rearm - rx.INPUT_LATENCY)
+    # Search with the first mask up to the second pair after the resume pair
+    resume = result.packets[0].rearm - rx.INPUT_LATENCY
+    search = 2 * resume
+    switch = 2 * (resume + rx.MASK_SWITCH_PAIRS)
     triggers = {}
     for name, segments in (("switched", [(0, first.ant_mask), (switch, second.ant_mask)]),
                            ("whole", [(0, second.ant_mask)])):
@@ -123,7 +124,7 @@ def test_mask_switches_at_the_rearm():
         found = detect.detect(masked, tables.short_coef, second.detect, start=search,
                               angle_of=lambda x, y: common.cordic_angle(x, y, 20, 16), met=metrics)
         triggers[name] = found.acquisition.trigger
-    print(f"second trigger {result.packets[1].trigger}, re-arm at sample {switch}, detector alone {triggers}")
+    print(f"second trigger {result.packets[1].trigger}, mask switch at sample {switch}, detector alone {triggers}")
     assert triggers["whole"] != triggers["switched"]
     assert result.packets[1].trigger == triggers["switched"]
 

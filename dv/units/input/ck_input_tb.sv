@@ -7,7 +7,8 @@ module ck_input_tb;
   localparam int unsigned NUM_ANT = CFG.num_ant;
   localparam int unsigned PAIR_W = $bits(ck_sample_pair_t);
   localparam int unsigned DATA_AT = 2 + 2 * NUM_ANT;
-  localparam int unsigned IN_W = DATA_AT + NUM_ANT * PAIR_W;
+  localparam int unsigned REARM_AT = DATA_AT + NUM_ANT * PAIR_W;
+  localparam int unsigned IN_W = REARM_AT + 1 + PIDX_W;
   localparam int unsigned OUT_W = 4 + PIDX_W + 1 + NUM_ANT + NUM_ANT * PAIR_W;
 
   logic clk;
@@ -19,6 +20,8 @@ module ck_input_tb;
   logic rst_n;
   logic enable;
   logic [NUM_ANT-1:0] ant_mask;
+  logic rearm;
+  logic [PIDX_W-1:0] rearm_pidx;
   logic [NUM_ANT-1:0] ant_valid;
   ck_sample_pair_t ant_data[NUM_ANT];
   logic smp_valid;
@@ -38,6 +41,8 @@ module ck_input_tb;
   assign enable = stimulus[1];
   assign ant_mask = stimulus[2+:NUM_ANT];
   assign ant_valid = stimulus[2+NUM_ANT+:NUM_ANT];
+  assign rearm = stimulus[REARM_AT];
+  assign rearm_pidx = stimulus[REARM_AT+1+:PIDX_W];
 
   for (genvar a = 0; a < NUM_ANT; a++) begin : g_ant
     assign ant_data[a] = stimulus[DATA_AT+a*PAIR_W+:PAIR_W];
@@ -53,6 +58,8 @@ module ck_input_tb;
       .rst_n         (rst_n),
       .enable        (enable),
       .ant_mask      (ant_mask),
+      .rearm         (rearm),
+      .rearm_pidx    (rearm_pidx),
       .ant_valid     (ant_valid),
       .ant_data      (ant_data),
       .smp_valid     (smp_valid),

@@ -11,6 +11,8 @@ NUM_ANT = int(os.environ.get("CK_NUM_ANT", "1"))
 PAIR_W = 48
 PIDX_W = 15
 DATA_AT = 2 + 2 * NUM_ANT
+REARM_AT = DATA_AT + NUM_ANT * PAIR_W
+SWITCH_LEAD = 2
 FULL_SCALE = (-2048, 2047)
 
 
@@ -36,7 +38,40 @@ def make_cycles(seed, count, reset_at=(0,)):
         full = rng.random(size=(NUM_ANT, 2, 2)) < 0.02
         data = np.where(full, rng.choice(FULL_SCALE, size=(NUM_ANT, 2, 2)), data)
         rst_n = not any(start <= index < start + 3 for start in reset_at)
-        cycles.append(dict(rst_n=rst_n, enable=enable, mask=mask, valid=valid, data=data))
+        cycles.append(dict(rst_n=rst_n, enable=enable, mask=mask, valid=valid, data=data, rearm=False,
+                           rearm_pidx=0))
+    return cycles
+
+
+def make_switch_cycles(seed, count, spacing=120):
+    """Random traffic with a mask switch at a re-arm every spacing cycles.
+
+    Each re-arm names the pair that the input would present in its cycle
+    without gaps, as the sequencer does, and the three cycles before it, the
+    re-arm cycle and the cycles after it carry gaps at random.
+    """
+    rng = np.random.default_rng(seed)
+    cycles = make_cycles(seed, count)
+    full = (1 << NUM_ANT) - 1
+    for cycle in cycles:
+        cycle["enable"] = True
+        cycle["mask"] = full
+    for rearm in range(spacing, count - spacing // 2, spacing):
+        old_mask = cycles[rearm - 1]["mask"]
+        new_mask = int(rng.integers(1, full + 1)) if NUM_ANT > 1 else 1
+        while NUM_ANT > 1 and new_mask == old_mask:
+            new_mask = int(rng.integers(1, full + 1))
+        for t in range(rearm, min(count, rearm + spacing)):
+            cycles[t]["mask"] = new_mask
+        cycles[rearm - 4]["valid"] = full
+        for t in range(rearm - 3, rearm + 4):
+            cycles[t]["valid"] = 0 if rng.random() < 0.5 else full
+
+        # Resume two pairs after the sample cycle four cycles before the re-arm, as the sequencer does
+        outputs = reference(cycles[:rearm - 1])
+        last = outputs[rearm - 2]["pidx"]
+        cycles[rearm]["rearm"] = True
+        cycles[rearm]["rearm_pidx"] = (last + 2) % (1 << PIDX_W)
     return cycles
 
 
@@ -44,6 +79,7 @@ def pack(cycle):
     word = int(cycle["rst_n"]) | (int(cycle["enable"]) << 1)
     word |= cycle["mask"] << 2
     word |= cycle["valid"] << (2 + NUM_ANT)
+    word |= (int(cycle["rearm"]) | cycle["rearm_pidx"] << 1) << REARM_AT
     for a in range(NUM_ANT):
         for j in range(2):
             re = int(cycle["data"][a, j, 0]) & 0xFFF
@@ -56,14 +92,29 @@ def reference(cycles):
     """Expected outputs per cycle: None when smp_valid is low, else the pair and strobes."""
     outputs = [dict(valid=False, mismatch=False, sat=0) for _ in cycles]
     pidx = 0
+    hold = False
+    held = switch = last_mask = 0
     for u in range(2, len(cycles)):
         t = u - 2
         if not (cycles[u]["rst_n"] and cycles[u - 1]["rst_n"] and cycles[t]["rst_n"]):
             if not cycles[u - 1]["rst_n"] or not cycles[u]["rst_n"]:
                 pidx = 0
+            hold = False
+            last_mask = 0
             continue
         source = cycles[t]
-        mask = source["mask"]
+
+        # Keep the mask of the cycle before a re-arm until the pair two after its resume pair
+        if source["rearm"] and t > 0 and cycles[t - 1]["enable"]:
+            hold = True
+            held = last_mask
+            switch = (source["rearm_pidx"] + SWITCH_LEAD) % (1 << PIDX_W)
+        if hold and pidx == switch:
+            hold = False
+        mask = held if hold else source["mask"]
+        last_mask = mask
+        if not source["enable"]:
+            hold = False
         enabled_valid = source["valid"] & mask
         sample = source["enable"] and mask != 0 and enabled_valid == mask
         mismatch = source["enable"] and enabled_valid != 0 and enabled_valid != mask
@@ -138,6 +189,16 @@ async def run(dut, name, cycles):
 async def random_traffic(dut):
     """Random valids, masks, enable changes and full-scale samples."""
     await run(dut, "random", make_cycles(21, 3000))
+
+
+@cocotb.test()
+async def mask_switch_at_rearm(dut):
+    """A re-arm switches the mask at the pair two after its resume pair, whatever the gaps around it."""
+    cycles = make_switch_cycles(23, 3000)
+    switches = sum(c["rearm"] for c in cycles)
+    dut._log.info("mask switch: %d re-arms with gaps in the cycles around each", switches)
+    assert switches >= 20, f"mask switch: only {switches} re-arms"
+    await run(dut, "mask switch", cycles)
 
 
 @cocotb.test()
