@@ -215,12 +215,15 @@ async def run_and_check(dut, apb, runner, samples, expected, what, gaps=None, re
 
 
 async def run_with_commit_after_trigger(dut, tables, samples, expected, first, second, seed, what, first_marks,
-                                        last_marks=None):
-    """Stream back-to-back packets, commit the second settings once the first has triggered, compare with the model."""
+                                        last_marks=None, stimulus=None):
+    """Stream back-to-back packets, commit the second settings once the first has triggered, compare with the model.
+
+    stimulus, when given, replaces the per-cycle valids and pairs made from samples.
+    """
     apb = await start(dut)
     await configure(dut, apb, tables, first)
     runner = Runner(dut, what)
-    valid, pairs = tp.stimulus(samples, BUILD_MASK)
+    valid, pairs = stimulus if stimulus is not None else tp.stimulus(samples, BUILD_MASK)
     pattern = tp.random_ready(len(valid) + DRAIN_MARGIN, np.random.default_rng(seed))
     run_id = await runner.run((valid, pairs), pattern)
 
