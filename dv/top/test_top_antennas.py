@@ -87,11 +87,12 @@ async def stuck_antenna_masked(dut):
     await one_packet(dut, tables, config, samples, "stuck antenna masked")
 
 
-def mask_change_packets(tables):
-    """All four antennas, then antennas 1 and 2 with 0 dead and 3 stuck, the second preamble right after the first packet."""
+def mask_change_packets(tables, tail=0):
+    """All four antennas, then antennas 1 and 2 with 0 dead and 3 stuck, the second preamble tail samples after the first
+    packet."""
     first = masked_config(BUILD_MASK, num_data=2)
     second = masked_config(0b0110, num_data=3)
-    a = tp.packet_capture(tables, NUM_ANT, first, "top/mask", packet=1)
+    a = tp.packet_capture(tables, NUM_ANT, first, "top/mask", packet=1, tail=tail)
     b = tp.packet_capture(tables, NUM_ANT, second, "top/mask", packet=2, lead=0, tail=300, dead=(0,))
     b = tp.constant_antenna(b, 3, STUCK_VALUE)
     samples = tp.even(np.concatenate([a, b], axis=1))
@@ -112,11 +113,11 @@ async def antenna_mask_change_back_to_back(dut):
 
 @cocotb.test()
 async def antenna_mask_change_back_to_back_gaps_before_rearm(dut):
-    """The same packets with the input idle in the three cycles before the re-arm: the mask still switches at the
-    resume pair plus two, so the second trigger and every beat stay the model's."""
+    """The same packets six samples apart with the input idle in the three cycles before the re-arm: the mask still
+    switches at the resume pair plus two, so the second trigger and every beat stay the model's."""
     require_antennas()
     tables = model_tables()
-    first, second, samples = mask_change_packets(tables)
+    first, second, samples = mask_change_packets(tables, tail=6)
     expected = tp.expected_sequence(samples, tables, [first, second])
     received(expected, "mask change with gaps", 2)
 
@@ -125,13 +126,15 @@ async def antenna_mask_change_back_to_back_gaps_before_rearm(dut):
     trigger = expected.packets[1].trigger
     stimulus = tp.gapped(samples, BUILD_MASK, [(after_last, 3)], 504)
 
-    # Check that a switch at the first pair after the idle cycles, which a switch by cycle gives, moves the trigger
+    # Check that a switch at the first pair after the idle cycles, which a switch by cycle gives, would move the last
+    # pair of the accumulation and with it the derotator's origin
     resume = expected.packets[0].rearm - tp.rx.INPUT_LATENCY
     by_cycle = [(0, first.ant_mask), (2 * after_last, second.ant_mask)]
     masked, metrics = tp.rx.prepare(samples, tables, second, by_cycle)
     moved = tp.rx.detect.detect(masked, tables.short_coef, second.detect, start=2 * resume, met=metrics).acquisition
-    assert moved is not None and moved.trigger != trigger, (
-        f"mask change with gaps: a switch at pair {after_last} leaves the second trigger at sample {trigger}")
+    length = second.detect.acc_len
+    assert moved is not None and (moved.trigger + length) >> 1 != (trigger + length) >> 1, (
+        f"mask change with gaps: a switch at pair {after_last} leaves the accumulation's last pair as it is")
     dut._log.info(f"mask change with gaps: three idle cycles before pair {after_last}, second trigger at sample "
                   f"{trigger}, at {moved.trigger} with a switch by cycle")
     await run_with_commit_after_trigger(dut, tables, samples, expected, first, second, 502, "mask change with gaps",
