@@ -108,5 +108,4 @@ Reset
 -----
 
 The reset clears the pair counter, ``smp_valid``, both strobes and the held
-mask. The data
-registers are not reset.
+mask. The data registers are not reset.
