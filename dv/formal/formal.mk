@@ -34,10 +34,10 @@ formal-open:
 formal-sva: $(FORMAL_SVA_TESTS)
 
 formal-sva-out-buffer:
-	$(SIM_RUN) --name formal_sva_out_buffer --top ck_out_buffer_sva_tb -f dv/formal/out_buffer/sva_files.f
+	$(SIM_RUN) --name formal_sva_out_buffer --top ck_out_buffer_sva_tb -f dv/formal/out_buffer/sva_files.f --incdir dv/formal/out_buffer
 
 formal-sva-framer:
-	$(SIM_RUN) --name formal_sva_framer --top ck_framer_sva_tb -f dv/formal/framer/sva_files.f
+	$(SIM_RUN) --name formal_sva_framer --top ck_framer_sva_tb -f dv/formal/framer/sva_files.f --incdir dv/formal/framer
 
 formal-sva-regs:
-	$(SIM_RUN) --name formal_sva_regs --top ck_regs_sva_tb -f dv/formal/regs/sva_files.f
+	$(SIM_RUN) --name formal_sva_regs --top ck_regs_sva_tb -f dv/formal/regs/sva_files.f --incdir dv/formal/regs

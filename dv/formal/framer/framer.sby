@@ -33,3 +33,4 @@ slip_ack_window: chformal -assert -remove c:* c:slip_ack_window %d
 [files]
 rtl/ck_framer.sv
 dv/formal/framer/ck_framer_formal.sv
+dv/formal/framer/ck_framer_expect.svh

@@ -38,5 +38,6 @@ discarded_slip_ignored: chformal -assert -remove c:* c:g_miter.discarded_slip_ig
 [files]
 rtl/ck_framer.sv
 dv/formal/framer/ck_framer_formal.sv
+dv/formal/framer/ck_framer_expect.svh
 dv/formal/framer/framer_state.ys
 dv/formal/framer/framer_reference_state.ys

@@ -35,3 +35,4 @@ lost_when_presented: chformal -assert -remove c:* c:lost_when_presented %d
 rtl/ck_ram_1r1w.sv
 rtl/ck_out_buffer.sv
 dv/formal/out_buffer/ck_out_buffer_formal.sv
+dv/formal/out_buffer/ck_out_buffer_track.svh

@@ -33,3 +33,4 @@ rtl/ck_regs_tables.sv
 rtl/ck_regs_report.sv
 rtl/ck_regs.sv
 dv/formal/regs/ck_regs_formal.sv
+dv/formal/regs/ck_regs_shadow.svh
