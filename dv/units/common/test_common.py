@@ -6,9 +6,9 @@ import random
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import RisingEdge, Timer
 
 import gen_sine_rom
+from unit_port import run_player
 
 SEED = 20261220
 ANGLE_W = 16
@@ -61,22 +61,6 @@ def read_results(name):
     return results
 
 
-async def run_section(dut, start_name, done_name):
-    start = getattr(dut, start_name)
-    done = getattr(dut, done_name)
-    start.value = 0
-    await Timer(4, unit="ns")
-    start.value = 1
-    for _ in range(10):
-        await RisingEdge(dut.clk)
-        if int(done.value) == 0:
-            break
-    assert int(done.value) == 0, f"{start_name}: the stimulus players did not start"
-    while int(done.value) != 1:
-        await RisingEdge(dut.clk)
-    await Timer(4, unit="ns")
-
-
 def signed_range(width):
     return -(1 << (width - 1)), (1 << (width - 1)) - 1
 
@@ -125,7 +109,7 @@ async def test_mul(dut):
         cases[name] = (a_w, b_w, pairs)
         dut._log.info("%s: %d operand pairs (%s)", name, len(pairs), kind)
 
-    await run_section(dut, "start_mul", "done_mul")
+    await run_player(dut, "start_mul", "done_mul")
 
     for name, (a_w, b_w, pairs) in cases.items():
         checker = Checker(name)
@@ -166,7 +150,7 @@ async def test_cmul(dut):
         cases[name] = (a_w, b_w, vectors)
         dut._log.info("%s: %d vectors", name, count)
 
-    await run_section(dut, "start_cmul", "done_cmul")
+    await run_player(dut, "start_cmul", "done_cmul")
 
     for name, (a_w, b_w, vectors) in cases.items():
         checker = Checker(name)
@@ -256,7 +240,7 @@ async def test_cordic(dut):
         cases[name] = (in_w, iterations, vectors)
         dut._log.info("%s: %d vectors", name, len(vectors))
 
-    await run_section(dut, "start_cordic", "done_cordic")
+    await run_player(dut, "start_cordic", "done_cordic")
 
     for name, (in_w, iterations, vectors) in cases.items():
         checker = Checker(name)
@@ -331,7 +315,7 @@ async def test_sincos(dut):
     write_words("sincos", phases)
     dut._log.info("sincos: %d phases", len(phases))
 
-    await run_section(dut, "start_sincos", "done_sincos")
+    await run_player(dut, "start_sincos", "done_sincos")
 
     exact = Checker("sincos table model")
     accuracy = Checker("sincos accuracy")
@@ -435,7 +419,7 @@ async def test_ram(dut):
         cases[name] = ("1p", depth, width, vectors)
     dut._log.info("ram: %d arrays, 4000 cycles each", len(cases))
 
-    await run_section(dut, "start_ram", "done_ram")
+    await run_player(dut, "start_ram", "done_ram")
 
     for index, (name, (kind, depth, width, vectors)) in enumerate(cases.items()):
         checker = Checker(name)

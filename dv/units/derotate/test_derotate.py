@@ -1,13 +1,12 @@
 """Derotator tests against the reference model's derotator stage, its control rules and a floating-point rotation."""
 
 import os
-from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge, Timer
 
 from ck_model import derotate
+from unit_port import play_words
 
 NUM_ANT = int(os.environ.get("CK_NUM_ANT", "1"))
 PAIR_W = 48
@@ -141,16 +140,7 @@ def unpack_output(lines):
 
 
 async def run_stream(dut, name, stream):
-    directory = Path(os.environ["CK_BUILD_DIR"])
-    (directory / "derotate.in").write_text("\n".join(pack_stream(stream)) + "\n")
-    dut._log.info("%s: %d cycles", name, len(stream.cycles))
-    dut.start.value = 0
-    await Timer(1, "ns")
-    dut.start.value = 1
-    await RisingEdge(dut.done)
-    dut.start.value = 0
-    lines = (directory / "derotate.out").read_text().split()
-    (directory / f"derotate_{name.replace(' ', '_')}.out").write_text("\n".join(lines) + "\n")
+    lines = await play_words(dut, os.environ["CK_BUILD_DIR"], "derotate", name, pack_stream(stream))
     return unpack_output(lines)
 
 

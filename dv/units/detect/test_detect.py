@@ -1,14 +1,13 @@
 """Packet detector tests against the reference model and floating-point truth."""
 
 import os
-from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge, Timer
 
 from ck_model import air, channel, detect, measure
 from ck_model.seeds import named_rng
+from unit_port import play_words
 
 NUM_ANT = int(os.environ.get("CK_NUM_ANT", "1"))
 RESET_CYCLES = 4
@@ -160,20 +159,6 @@ def expected_events(found, pair_cycle, first=0):
     return sorted(events, key=lambda e: (e[0], e[1]))
 
 
-async def play(dut, name, lines):
-    directory = Path(os.environ["CK_BUILD_DIR"])
-    (directory / "detect.in").write_text("\n".join(lines) + "\n")
-    dut._log.info("%s: %d cycles", name, len(lines))
-    dut.start.value = 0
-    await Timer(1, "ns")
-    dut.start.value = 1
-    await RisingEdge(dut.done)
-    dut.start.value = 0
-    out = (directory / "detect.out").read_text().split()
-    (directory / f"detect_{name.replace(' ', '_')}.out").write_text("\n".join(out) + "\n")
-    return out
-
-
 def model_events(stream, first, last, pair_cycle):
     """Reference model run over samples first to last (a fresh start at first) and its strobes as output cycles."""
     samples = stream.samples[:, first:last]
@@ -207,7 +192,7 @@ def check_decisions(name, out, met):
 async def run_stream(dut, name, stream, gaps=None):
     lines, pair_cycle, _ = pack(stream, gaps)
     dut._log.info("%s: %d samples", name, stream.length)
-    out = await play(dut, name, lines)
+    out = await play_words(dut, os.environ["CK_BUILD_DIR"], "detect", name, lines)
     met, found, expected = model_events(stream, 0, stream.length, pair_cycle)
     plateaus, confirms = check_decisions(name, out, met)
     dut._log.info("%s: %d plateau and %d confirm decisions bit-exact over %d samples", name,
@@ -420,7 +405,7 @@ async def reset_during_accumulation(dut):
     _, samples = packet_samples(-1.5e6, 10.0, 31, lead=0, tail=100)
     stream.append(samples)
     lines, pair_cycle, reset_cycle = pack(stream, reset_pair=reset_sample // 2)
-    out = await play(dut, "reset", lines)
+    out = await play_words(dut, os.environ["CK_BUILD_DIR"], "detect", "reset", lines)
     _, _, before = model_events(stream, 0, reset_sample, pair_cycle)
     _, _, after = model_events(stream, reset_sample, stream.length, pair_cycle)
     expected = [e for e in before if e[0] < reset_cycle] + after

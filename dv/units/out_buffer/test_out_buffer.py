@@ -6,9 +6,9 @@ from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import RisingEdge, Timer
 
 from ck_model import out_buffer
+from unit_port import play_words
 
 SYMBOL_BEATS = out_buffer.SYMBOL
 SEED = 1220
@@ -232,19 +232,8 @@ class Run:
 
 
 async def run_timeline(dut, timeline, name):
-    (work_dir() / "out_buffer.in").write_text("".join(f"{w:x}\n" for w in timeline.words()))
-    dut.start.value = 0
-    await Timer(4, unit="ns")
-    dut.start.value = 1
-    for _ in range(10):
-        await RisingEdge(dut.clk)
-        if int(dut.done.value) == 0:
-            break
-    assert int(dut.done.value) == 0, "the stimulus player did not start"
-    while int(dut.done.value) != 1:
-        await RisingEdge(dut.clk)
-    await Timer(4, unit="ns")
-    lines = (work_dir() / "out_buffer.out").read_text().split()
+    words = [f"{word:x}" for word in timeline.words()]
+    lines = await play_words(dut, work_dir(), "out_buffer", name, words)
     assert len(lines) >= len(timeline.cycles), f"{name}: {len(lines)} output lines for {len(timeline.cycles)} cycles"
     return Run(timeline, lines, dut._log, name)
 
