@@ -393,6 +393,8 @@ module ck_framer_formal
       end
     end
 
+    // Run the copy on the accepted requests only
+    // The proof front end reads the framer apart and takes no CFG override, unlike the checker's copy.
     ck_framer u_reference (
         .clk             (clk),
         .rst_n           (rst_n),
