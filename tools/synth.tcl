@@ -33,10 +33,26 @@ while {[gets $fh line] >= 0} {
   lappend sources $line
 }
 close $fh
+
+# Leave the named modules as black boxes when asked
+# A box is written by a name for each set of parameters, since the netlist
+# can't carry the configuration struct.
+if {[info exists ::env(CK_SYNTH_BLACKBOXES)]} {
+  foreach module $::env(CK_SYNTH_BLACKBOXES) {
+    read_rtl -blackbox $module -boxes_by_parameters
+  }
+}
 read_rtl -top $top -ignore_assertions $sources
 
 # Keep the units apart so that each reports its own paths
 set_keep_hierarchy -min_size 200
+
+# Keep the named modules apart when asked
+if {[info exists ::env(CK_SYNTH_KEEP)]} {
+  foreach module $::env(CK_SYNTH_KEEP) {
+    set_keep_hierarchy $module
+  }
+}
 set_design_rules -same_polarity
 
 link_design $top
