@@ -46,7 +46,10 @@ pnr:
 EQUIV_HOME = $(abspath $(BUILD))/equiv/$(PNR_BUILD)/$*
 EQUIV_PNR_HOME = $(abspath $(BUILD))/pnr/$(PNR_BUILD)_$*
 EQUIV_RESULTS = $(EQUIV_PNR_HOME)/results/asap7/ck_$*_$(PNR_BUILD)/base
-EQUIV_PNR = PNR_TOP=ck_$* PNR_NETLIST=$(EQUIV_HOME)/in/ck_$*.v PNR_HOME=$(EQUIV_PNR_HOME)
+
+# Call the layout through a variable, so that make -n prints the recipe line
+# that runs it instead of running the line with its proofs.
+EQUIV_PNR = $(MAKE) --no-print-directory pnr PNR_TOP=ck_$* PNR_NETLIST=$(EQUIV_HOME)/in/ck_$*.v PNR_HOME=$(EQUIV_PNR_HOME)
 
 equiv-%:
 	@mkdir -p $(EQUIV_HOME)/in
@@ -55,10 +58,10 @@ equiv-%:
 	  { tail -n 20 $(EQUIV_HOME)/synth.log; echo "equiv: synthesis of ck_$* failed"; exit 1; }
 	@echo "equiv: laying out ck_$*"
 	@layout=0; \
-	$(MAKE) --no-print-directory pnr $(EQUIV_PNR) || layout=1; \
+	$(EQUIV_PNR) || layout=1; \
 	if [ $$layout -ne 0 ] && [ -f $(EQUIV_RESULTS)/5_route.odb ] && grep -q '^make.*\*\*\*' $(EQUIV_PNR_HOME)/flow_finish.log; then \
 	  echo "equiv: the layout flow of ck_$* stopped after routing, reporting the routed stage"; \
-	  $(MAKE) --no-print-directory pnr $(EQUIV_PNR) PNR_STAGE=route || true; \
+	  $(EQUIV_PNR) PNR_STAGE=route || true; \
 	fi; \
 	test -f $(EQUIV_RESULTS)/6_final.v || { echo "equiv: no routed netlist of ck_$*"; exit 1; }; \
 	cp $(EQUIV_RESULTS)/6_final.v $(EQUIV_HOME)/in/ck_$*_routed.v; \
@@ -68,7 +71,8 @@ equiv-%:
 # Units under the receiver top, smallest first, fine timing last
 # The four antennas' FFTs are one module, so one layout of ck_fft stands for
 # each of them.
-PNR_UNITS ?= cut_end input out_buffer framer align_buffer rx_ctrl bin_store derotate regs pilot_track chest equalize detect fft timing
+CK_UNITS := cut_end input out_buffer framer align_buffer rx_ctrl bin_store derotate regs pilot_track chest equalize detect fft timing
+PNR_UNITS ?= $(CK_UNITS)
 UNITS_LOG = $(abspath $(BUILD))/units/$(PNR_BUILD)
 
 .PHONY: pnr-units
