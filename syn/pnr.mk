@@ -100,3 +100,31 @@ pnr-units:
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr-units: failed:$$failed"; exit 1; fi; \
 	echo "pnr-units: every unit of the $(PNR_BUILD) build passed"
+
+# Count the top's own logic between the units
+# Every unit is a black box but the register block, whose type parameters a
+# box can't take, so it is built and kept apart. The cells left in the top
+# are the logic that no unit layout holds.
+# This logic is not laid out. In the large build it is 66 cells, 11 of them
+# registers (make synth-glue PNR_BUILD=large), and a layout of it alone would
+# need an abstract of every unit around it. Its paths start and end in the
+# units, whose layouts time them through their port delays.
+GLUE_HOME = $(abspath $(BUILD))/synth/$(PNR_BUILD)_glue
+GLUE_BOXES = $(addprefix ck_,$(filter-out regs,$(CK_UNITS)))
+
+.PHONY: synth-glue
+
+synth-glue:
+	@mkdir -p $(GLUE_HOME)
+	@echo "synth-glue: $(TOP) of the $(PNR_BUILD) build with every unit outside the top"
+	@CK_SYNTH_BLACKBOXES="$(GLUE_BOXES)" CK_SYNTH_KEEP=ck_regs $(SYNTH_CMD) $(TOP) rtl/$(TOP)_$(PNR_BUILD).f syn/ck_ofdm_rx.sdc $(GLUE_HOME) > $(GLUE_HOME)/synth.log 2>&1 || \
+	  { tail -n 20 $(GLUE_HOME)/synth.log; echo "synth-glue: synthesis failed"; exit 1; }
+	@awk -v top="=== $(TOP) ===" -v units=$(words $(CK_UNITS)) ' \
+	  $$0 == top { inside = 1; next } \
+	  /^===/ { inside = 0 } \
+	  inside && $$3 ~ /_ASAP7_/ { cells += $$1; area += $$2; if ($$3 ~ /^DFF/) registers += $$1 } \
+	  inside && ($$3 ~ /^ck_/ || $$4 ~ /^ck_/) { instances += $$1 } \
+	  END { \
+	    if (cells == 0 || instances < units) { print "synth-glue: unparsed cell report"; exit 1 } \
+	    printf "synth-glue: %d cells, %d of them registers, %.3f um2, beside %d unit instances\n", cells, registers, area, instances \
+	  }' $(GLUE_HOME)/cells.rpt
