@@ -8,9 +8,10 @@ from cocotb.handle import Force, Release
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 import top_packets as tp
-from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, reset, start, unpack_lanes
-from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, STATE_RUN, STATE_SEARCH, check_strobes,
-                         collect_beats, configure, fail_on_beats, model_tables, packets_entered, release_reset,
+from top_env import (NUM_ANT, REGS, Apb, Runner, check_assertions, reset, start, unpack_lanes,
+                     wait_stimulus_done)
+from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, STATE_RUN, STATE_SEARCH, check_results, check_strobes,
+                         collect_beats, configure, fail_on_beats, model_tables, packets_entered, quiet, release_reset,
                          reset_alone_then_mid_packet, run_and_check, run_with_commit_after_trigger, setting_words,
                          strobe_rises, wait_beats)
 
@@ -100,6 +101,61 @@ async def input_gaps_and_random_ready(dut):
 
 
 @cocotb.test()
+async def second_run_during_output(dut):
+    """A run started in a cycle that hands over a beat of the previous run's packet loses no beat."""
+    tables = model_tables()
+    config = tp.settings(NUM_ANT, num_data=3)
+    a = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/second_run", packet=1))
+    b = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/second_run", packet=2, lead=0, tail=300))
+    samples = np.concatenate([a, b], axis=1)
+    expected = tp.expected_single(samples, tables, config)
+    assert len(expected.packets) == 2 and all(p.decision.ok for p in expected.packets), (
+        "the model did not receive both test packets")
+    first_beats = 192 * config.num_data
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    runner = Runner(dut, "second run")
+    valid, pairs = tp.stimulus(samples, BUILD_MASK)
+    split = a.shape[1] // 2
+
+    # Stream the first packet, then wait for a beat of its second symbol
+    first_run = await runner.run((valid[:split], pairs[:split]))
+    await wait_stimulus_done(dut, split + 100)
+    handed = False
+    for _ in range(DRAIN_MARGIN):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.beat_count.value) >= 192 and int(dut.m_axis_tvalid.value) and int(dut.m_axis_tready.value):
+            handed = True
+            break
+    assert handed, "second run: the first packet's second symbol never reached the output"
+
+    # Start the second packet's run at the edge that takes that beat
+    second_run = await runner.run((valid[split:], pairs[split:]))
+    start_cycle = runner.start_cycle(second_run)
+    before = runner.beats(first_run)
+    dut._log.info(f"second run: started at cycle {start_cycle}, {len(before)} beats in the first run")
+    assert len(before) < first_beats, "second run: the first packet had left the output before the second run"
+    want = len(expected.beats) - len(before)
+    await wait_beats(dut, want, len(valid) - split + DRAIN_MARGIN, "second run")
+    await quiet(dut, "second run")
+    after = runner.beats(second_run)
+
+    # Compare both runs' beats with the model as one stream
+    beats = before + after
+    fail_on_beats(beats, expected.beats, "second run")
+    assert len(beats) == len(expected.beats), f"second run: {len(beats)} beats, model {len(expected.beats)}"
+    assert before and before[-1].cycle == start_cycle, (
+        f"second run: no beat recorded at the start cycle {start_cycle}, the case missed its edge")
+    check_strobes(runner.events(first_run) + runner.events(second_run), expected.detections,
+                  expected.false_triggers + expected.sync_failures + packets_entered(expected, samples.shape[1]),
+                  "second run")
+    await check_results(apb, expected, "second run")
+    dut._log.info(f"second run: {len(before)} and {len(after)} beats match the model's {len(expected.beats)}")
+    await check_assertions(dut)
+
+
+@cocotb.test()
 async def back_to_back_packets_new_settings(dut):
     """Two packets with no gap between them, CP 128 with 2 symbols then CP 64 with 3, settings changed between."""
     tables = model_tables()
@@ -113,6 +169,33 @@ async def back_to_back_packets_new_settings(dut):
         "the model did not receive both test packets")
     await run_with_commit_after_trigger(dut, tables, samples, expected, first, second, 201, "back to back",
                                         [0, 2 * 192], [2 * 192 - 1, 5 * 192 - 1])
+    await check_assertions(dut)
+
+
+@cocotb.test()
+async def six_symbols_one_nco_correction(dut):
+    """A 6-symbol packet lands the channel estimator's correction on its last window and drops the tracker's."""
+    tables = model_tables()
+    config = tp.settings(NUM_ANT, num_data=6)
+    samples = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/one_correction"))
+    expected = tp.expected_single(samples, tables, config)
+    assert len(expected.packets) == 1 and expected.packets[0].decision.ok, "the model did not receive the packet"
+
+    # Require one accepted correction at the last window and a later one discarded
+    packet = expected.packets[0]
+    last_window = config.num_data + 1
+    landed = [c.landing for c in packet.corrections if c.accepted]
+    dropped = [c.landing for c in packet.corrections if not c.accepted]
+    versions = [w.version for w in packet.windows]
+    changes = sum(1 for k in range(1, len(versions)) if versions[k] != versions[k - 1])
+    assert landed == [last_window] and changes == 1 and versions[-1] != versions[0], (
+        f"one correction: the model lands corrections at {landed} with window versions {versions}")
+    assert dropped and min(dropped) > last_window, f"one correction: the model drops corrections at {dropped}"
+    dut._log.info(f"one correction: model lands one at window {last_window}, drops those for windows {dropped}")
+
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    await run_and_check(dut, apb, Runner(dut, "one correction"), samples, expected, "one correction")
     await check_assertions(dut)
 
 
@@ -342,6 +425,44 @@ async def enable_cleared_mid_packet(dut):
     await apb.write_ok(REGS.REG_CTRL, REGS.CTRL_ENABLE)
     run_id = await runner.run(tp.stimulus(second, BUILD_MASK))
     await collect_beats(dut, runner, run_id, expected.beats, second.shape[1] // 2, "after disable")
+    await check_assertions(dut)
+
+
+@cocotb.test()
+async def enable_cleared_between_symbols(dut):
+    """Clearing enable after the first symbol has gone out and before the second is visible reports the lost mark."""
+    tables = model_tables()
+    config = tp.settings(NUM_ANT, num_data=3)
+    samples = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/disable-lost"))
+    expected = tp.expected_single(samples, tables, config)
+    assert len(expected.beats) == 3 * 192, f"disable between symbols: the model gave {len(expected.beats)} beats"
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    runner = Runner(dut, "disable-lost")
+
+    # Clear enable in the cycle after the first symbol's last beat, with tready always high
+    valid, pairs = tp.stimulus(samples, BUILD_MASK)
+    run_id = await runner.run((valid, pairs))
+    await wait_beats(dut, 150, len(valid) + DRAIN_MARGIN, "disable between symbols")
+    for _ in range(DRAIN_MARGIN):
+        await RisingEdge(dut.clk)
+        if int(dut.beat_count.value) >= 192:
+            break
+    await apb.write_ok(REGS.REG_CTRL, 0)
+    disable_cycle = int(dut.cycle.value)
+    await ClockCycles(dut.clk, config.period)
+
+    # Expect the first symbol unmarked, because its newest beat was already presented
+    beats = runner.beats(run_id)
+    assert len(beats) == 192, f"disable between symbols: {len(beats)} beats delivered, expected 192"
+    fail_on_beats(beats, expected.beats[:192], "disable between symbols")
+    status = await apb.read_ok(REGS.REG_STATUS)
+    assert status & REGS.STATUS_EARLY_END_LOST, f"disable between symbols: STATUS {status:#x} without EARLY_END_LOST"
+    assert not status & REGS.STATUS_DROP, f"disable between symbols: STATUS {status:#x} with DROP"
+    state = await apb.read_ok(REGS.REG_STATE)
+    assert state == 0, f"disable between symbols: STATE {state:#x}, expected idle"
+    check_strobes(runner.events(run_id), 1, 1, "disable between symbols")
+    dut._log.info(f"disable between symbols at cycle {disable_cycle}: 192 beats unmarked, EARLY_END_LOST set")
     await check_assertions(dut)
 
 
