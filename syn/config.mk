@@ -26,12 +26,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # A unit laid out alone gets a sparse core, because its ports far outnumber
 # the pin positions on the edge of a core at the receiver's density. The
 # framer has few cells behind its ports (6,652 pins on 2,429 cells in the
-# large build), which need a die perimeter of about 320 um, so its core is sized
-# for its pins instead.
+# large build, 6,364 pins in the small one), which need a die perimeter of
+# about 320 um, so its core is sized for its pins instead.
 ifeq ($(CK_TOP),ck_ofdm_rx)
 export CORE_UTILIZATION = 50
 else ifeq ($(CK_TOP),ck_framer)
-export CORE_UTILIZATION = 5
+export CORE_UTILIZATION = 3
 else
 export CORE_UTILIZATION = 20
 endif
