@@ -68,10 +68,10 @@ equiv-%:
 	$(EQUIV_CMD) ck_$* rtl/$(TOP)_$(PNR_BUILD).f $(EQUIV_HOME) ck_$*.v ck_$*_routed.v || exit 1; \
 	if [ $$layout -ne 0 ]; then echo "equiv: ck_$* is equivalent, but its layout checks failed"; exit 1; fi
 
-# Units under the receiver top, smallest first, fine timing last
+# Units under the receiver top, smallest first
 # The four antennas' FFTs are one module, so one layout of ck_fft stands for
 # each of them.
-CK_UNITS := cut_end input out_buffer framer align_buffer rx_ctrl bin_store derotate regs pilot_track chest equalize detect fft timing
+CK_UNITS := cut_end out_buffer align_buffer input framer bin_store rx_ctrl derotate regs pilot_track fft equalize chest detect timing
 PNR_UNITS ?= $(CK_UNITS)
 UNITS_LOG = $(abspath $(BUILD))/units/$(PNR_BUILD)
 
