@@ -104,3 +104,28 @@ test-top-overrun-full-small:
 
 .PHONY: test-top-large-repeats $(TOP_LARGE_REPEATS)
 test-top-large-repeats: $(TOP_LARGE_REPEATS)
+
+# Random packet sequences with settings committed between packets, one named seed per build in CI
+RANDOM_RUN = $(SIM_RUN) --test-module test_top_random --env COCOTB_TEST_FILTER=random_sequences
+test-top-random-commits-small:
+	$(RANDOM_RUN) --name top_random_commits_small $(TOP_small) --env CK_RANDOM_SEEDS=ci-small-1 --env CK_RANDOM_PACKETS=3 \
+	  --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_commits_small
+test-top-random-commits-large:
+	$(RANDOM_RUN) --name top_random_commits_large $(TOP_large) --env CK_RANDOM_SEEDS=ci-large-1 --env CK_RANDOM_PACKETS=3 \
+	  --env CK_RANDOM_DATA=2 --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_commits_large
+TESTS += test-top-random-commits-small test-top-random-commits-large
+
+# Many seeds outside CI, RANDOM_SEEDS_PER_RUN seeds to a run, the runs in parallel under make -j
+RANDOM_RUNS ?= 8
+RANDOM_SEEDS_PER_RUN ?= 4
+RANDOM_FULL_RUNS := $(foreach build,$(BUILDS),$(foreach run,$(shell seq 1 $(RANDOM_RUNS)),test-top-random-full-$(build)-$(run)))
+random_seeds = $(subst $(space),$(comma),$(foreach n,$(shell seq 1 $(RANDOM_SEEDS_PER_RUN)),$(1)-$(2)-$(n)))
+comma := ,
+space := $(subst ,, )
+
+.PHONY: test-top-random-full $(RANDOM_FULL_RUNS)
+test-top-random-full: $(RANDOM_FULL_RUNS)
+$(RANDOM_FULL_RUNS): test-top-random-full-%:
+	$(RANDOM_RUN) --name top_random_full_$(subst -,_,$*) $(TOP_$(firstword $(subst -, ,$*))) \
+	  --env CK_RANDOM_SEEDS=$(call random_seeds,$(firstword $(subst -, ,$*)),$(lastword $(subst -, ,$*))) \
+	  --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_full_$(subst -,_,$*)
