@@ -9,7 +9,7 @@ import top_packets as tp
 import top_random as tr
 from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, check_strobes, model_tables, packets_entered,
                         packets_issued, setting_words, table_words)
-from top_env import REGS, Runner, check_assertions, start
+from top_env import NUM_ANT, REGS, Runner, check_assertions, start
 
 try:
     from ck_model.seeds import named_rng
@@ -247,3 +247,17 @@ async def random_sequences(dut):
     dut._log.info(f"random: {len(seeds)} seeds, {len(seeds) - len(failures)} passed, {compared} decided packets "
                   f"and {beats} beats compared")
     assert not failures, f"{len(failures)} of {len(seeds)} seeds failed: " + " | ".join(failures)
+
+
+async def directed(dut, name, first, count, antennas):
+    """Rerun packets first to first + count - 1 of a named seed that once failed."""
+    assert NUM_ANT == antennas, f"this case runs on the {antennas}-antenna build, this one has {NUM_ANT}"
+    tables = model_tables()
+    compared, beats, problems = await run_seed(dut, tables, name, first=first, count=count)
+    assert not problems, f"seed {name}, packets {first} to {first + count - 1}: " + "; ".join(problems[:4])
+
+
+@cocotb.test()
+async def mask_change_then_detection_across_rearm(dut):
+    """Mask 0xf then 0x8 with no gap: the second detection's sums reach back past the re-arm (seed large-1-2)."""
+    await directed(dut, "large-1-2", 0, 2, 4)

@@ -112,8 +112,14 @@ test-top-random-commits-small:
 	  --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_commits_small
 test-top-random-commits-large:
 	$(RANDOM_RUN) --name top_random_commits_large $(TOP_large) --env CK_RANDOM_SEEDS=ci-large-1 --env CK_RANDOM_PACKETS=3 \
-	  --env CK_RANDOM_DATA=2 --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_commits_large
+	  --env CK_RANDOM_DATA=1 --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_commits_large
 TESTS += test-top-random-commits-small test-top-random-commits-large
+
+# Named cases cut from failing seeds. The four-antenna cases take about a minute each, so they run
+# outside CI, beside the full random run.
+test-top-random-cases-large:
+	$(SIM_RUN) --test-module test_top_random --env 'COCOTB_TEST_FILTER=^(?!.*random_sequences)' --name top_random_cases_large \
+	  $(TOP_large) --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_cases_large
 
 # Many seeds outside CI, RANDOM_SEEDS_PER_RUN seeds to a run, the runs in parallel under make -j
 RANDOM_RUNS ?= 8
@@ -123,8 +129,8 @@ random_seeds = $(subst $(space),$(comma),$(foreach n,$(shell seq 1 $(RANDOM_SEED
 comma := ,
 space := $(subst ,, )
 
-.PHONY: test-top-random-full $(RANDOM_FULL_RUNS)
-test-top-random-full: $(RANDOM_FULL_RUNS)
+.PHONY: test-top-random-full test-top-random-cases-large $(RANDOM_FULL_RUNS)
+test-top-random-full: $(RANDOM_FULL_RUNS) test-top-random-cases-large
 $(RANDOM_FULL_RUNS): test-top-random-full-%:
 	$(RANDOM_RUN) --name top_random_full_$(subst -,_,$*) $(TOP_$(firstword $(subst -, ,$*))) \
 	  --env CK_RANDOM_SEEDS=$(call random_seeds,$(firstword $(subst -, ,$*)),$(lastword $(subst -, ,$*))) \
