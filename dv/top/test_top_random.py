@@ -3,13 +3,13 @@
 import os
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import top_packets as tp
 import top_random as tr
 from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, check_strobes, model_tables, packets_entered,
                         packets_issued, setting_words, table_words)
-from top_env import NUM_ANT, REGS, Runner, check_assertions, start
+from top_env import NUM_ANT, REGS, Beat, Runner, check_assertions, start
 
 try:
     from ck_model.seeds import named_rng
@@ -80,6 +80,38 @@ class Session:
         self.dut._log.info(f"seed {self.sequence.name}: {event.label} committed at model cycle {landed}, "
                            f"planned {event.cycle}")
 
+    async def exact(self, event):
+        """Commit with the access phase in the cycle that ends at the edge after model cycle event.cycle begins."""
+        await self.stage(event.words)
+        dut = self.dut
+        target = self.origin + event.cycle
+        assert int(dut.cycle.value) < target - 2, f"testbench: {event.label} staged too late for cycle {event.cycle}"
+        while int(dut.cycle.value) < target - 1:
+            await FallingEdge(dut.clk)
+        assert int(dut.cycle.value) == target - 1, f"testbench: {event.label} missed its setup cycle"
+
+        # Drive the setup phase, then the access phase whose edge is the target cycle's end
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.pwrite.value = 1
+        dut.paddr.value = REGS.REG_COMMIT
+        dut.pwdata.value = REGS.COMMIT_COMMIT
+        dut.pstrb.value = 0xF
+        await FallingEdge(dut.clk)
+        dut.penable.value = 1
+        await Timer(1, unit="ps")
+        ready = int(dut.pready.value)
+        error = int(dut.pslverr.value)
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.psel.value = 0
+        dut.penable.value = 0
+        assert ready == 1 and error == 0, f"{event.label}: pready {ready}, pslverr {error}"
+        status = await self.apb.read_ok(REGS.REG_STATUS)
+        assert not status & REGS.STATUS_CFG_ERR, f"{event.label}: a valid set was refused at commit"
+        self.commits += 1
+        self.dut._log.info(f"seed {self.sequence.name}: {event.label} committed in model cycle {event.cycle}")
+
     def late(self, event):
         # A commit or read past its window would test another case than the model's, so the seed cannot run
         now = self.now()
@@ -99,11 +131,13 @@ class Session:
         for n, event in enumerate(events):
             if event.cycle is None:
                 continue
-            upcoming = next((e for e in events[n:] if e.kind == "commit"), None)
+            upcoming = next((e for e in events[n:] if e.kind in ("commit", "exact")), None)
             if upcoming is not None and event is not upcoming:
                 await self.stage(upcoming.words, until=event.cycle)
             if event.kind == "read":
                 await self.read(event)
+            elif event.kind == "exact":
+                await self.exact(event)
             else:
                 if event.kind == "refuse":
                     await self.stage(event.words)
@@ -163,6 +197,13 @@ async def run_seed(dut, tables, name, **options):
     sequence = tr.build_sequence(tables, name, **options)
     problem = tr.plan(sequence, tables, named_rng(f"top/random/{name}/plan"))
     assert problem is None, f"testbench: {problem}"
+    compared, beats, problems, _ = await run_sequence(dut, tables, sequence)
+    return compared, beats, problems
+
+
+async def run_sequence(dut, tables, sequence):
+    """Stream a planned sequence and compare; also return the run's start cycle and strobe records."""
+    name = sequence.name
     result = sequence.result
     expected = tr.expected_view(sequence)
     for n, (config, spec) in enumerate(zip(sequence.configs, sequence.specs)):
@@ -218,7 +259,7 @@ async def run_seed(dut, tables, name, **options):
     dut._log.info(f"seed {name}: {compared} packets, {len(beats)} beats, {len(session.reads)} register reads, "
                   f"{session.commits} commits ({session.superseded} superseded), {session.refused} refused, "
                   f"{len(problems)} problems")
-    return compared, len(beats), problems
+    return compared, len(beats), problems, (origin, runner.events(run_id))
 
 
 @cocotb.test()
@@ -261,3 +302,58 @@ async def directed(dut, name, first, count, antennas):
 async def mask_change_then_detection_across_rearm(dut):
     """Mask 0xf then 0x8 with no gap: the second detection's sums reach back past the re-arm (seed large-1-2)."""
     await directed(dut, "large-1-2", 0, 2, 4)
+
+
+async def commit_meets_detection(dut, name, offset):
+    """Commit a new set with its access phase offset cycles from the second packet's detection."""
+    assert NUM_ANT == 1, "the commit timing cases run on the one-antenna build"
+    tables = model_tables()
+    sequence = tr.build_meeting(tables, name)
+    first, second = sequence.configs[0], sequence.configs[-1]
+
+    # The detection takes the set committed before its cycle, never one committed in it
+    taken = [first, second, second] if offset < 0 else [first, first, second]
+    other = [first, first, second] if offset < 0 else [first, second, second]
+    sequence.configs = other
+    alternative = tr.expect(sequence, tables)
+    sequence.configs = taken
+    result = tr.expect(sequence, tables)
+    assert len(result.packets) == 3 and all(p.decision.ok for p in result.packets), (
+        f"seed {name}: the model did not receive all three packets")
+    differ = tp.compare_beats([recorded_form(beat) for _, beat in alternative.stream], [b for _, b in result.stream])
+    assert differ or len(alternative.stream) != len(result.stream), (
+        f"seed {name}: both sets give the same beats, so the case cannot tell them apart")
+
+    # Place the commit against the model's detection cycle and read every result register
+    detection = tr.rx.smp_cycle(result.packets[1].trigger) + tr.FREEZE_LATENCY
+    reads, skipped = tr.plan_reads(sequence, named_rng(f"top/random/{name}/plan"))
+    sequence.skipped_reads = skipped
+    commit = tr.Event(cycle=detection + offset, kind="exact", words=setting_words(second),
+                      label=f"set 1, {offset:+d} cycles from the detection of packet 1")
+    sequence.events = sorted([commit] + [e for e in reads if e.cycle is not None], key=lambda e: e.cycle)
+    sequence.events += [e for e in reads if e.cycle is None]
+    compared, beats, problems, (origin, events) = await run_sequence(dut, tables, sequence)
+
+    # Check that the detection came in the cycle the case was built around
+    freezes = [cycle - origin for cycle, kind, value in events if kind == "agc_freeze" and value == 1]
+    assert len(freezes) > 1 and freezes[1] == detection, (
+        f"testbench: second detection in model cycle {freezes[1:2]}, the case was placed at {detection}")
+    assert not problems, f"seed {name}, commit {offset:+d} cycles from the detection: " + "; ".join(problems[:4])
+
+
+def recorded_form(beat):
+    """A model beat in the form that the harness records."""
+    return Beat(index=0, cycle=0, lanes=[tuple(lane) for lane in beat["lanes"]], last=int(beat["last"]),
+                user=int(beat["pkt_first"]) | int(beat["pkt_last"]) << 1 | int(beat.get("early_end", 0)) << 2)
+
+
+@cocotb.test()
+async def commit_in_detection_cycle(dut):
+    """A commit in the cycle of a detection leaves that packet with the set before it."""
+    await commit_meets_detection(dut, "meet-small-1", 0)
+
+
+@cocotb.test()
+async def commit_one_cycle_before_detection(dut):
+    """A commit one cycle ahead of a detection gives that packet the new set."""
+    await commit_meets_detection(dut, "meet-small-1", -1)

@@ -115,11 +115,17 @@ test-top-random-commits-large:
 	  --env CK_RANDOM_DATA=1 --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_commits_large
 TESTS += test-top-random-commits-small test-top-random-commits-large
 
+# Commits placed against a detection's cycle, on the one-antenna build
+test-top-random-cases-small:
+	$(SIM_RUN) --test-module test_top_random --env 'COCOTB_TEST_FILTER=commit_in_detection_cycle|commit_one_cycle_before_detection' \
+	  --name top_random_cases_small $(TOP_small) --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_cases_small
+TESTS += test-top-random-cases-small
+
 # Named cases cut from failing seeds. The four-antenna cases take about a minute each, so they run
 # outside CI, beside the full random run.
 test-top-random-cases-large:
-	$(SIM_RUN) --test-module test_top_random --env 'COCOTB_TEST_FILTER=^(?!.*random_sequences)' --name top_random_cases_large \
-	  $(TOP_large) --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_cases_large
+	$(SIM_RUN) --test-module test_top_random --env 'COCOTB_TEST_FILTER=mask_change_then_detection_across_rearm' \
+	  --name top_random_cases_large $(TOP_large) --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_cases_large
 
 # Many seeds outside CI, RANDOM_SEEDS_PER_RUN seeds to a run, the runs in parallel under make -j
 RANDOM_RUNS ?= 8

@@ -114,6 +114,17 @@ def near(rng, value, spread, low, high):
     return int(np.clip(value + rng.integers(-spread, spread + 1), low, high))
 
 
+def accepted(config):
+    """The commit check of the register specification."""
+    timing = config.timing
+    cp = 128 if config.cp_long else 64
+    period = config.period
+    return (config.num_data >= 1 and 0 < config.ant_mask <= build_mask() and 1 <= timing.nc <= 64
+            and timing.tol <= 64 and timing.nc + timing.backoff <= cp + 1
+            and 1 <= timing.search_len <= period - timing.nc - 2 * timing.tol
+            and timing.search_len + timing.backoff + timing.tol <= period and -256 <= timing.search_offset <= 255)
+
+
 def draw_settings(rng, detect, max_data, previous=None):
     """A packet setting set that the commit check accepts."""
     config = rx.RxConfig(cp_long=int(rng.integers(2)), num_data=int(rng.integers(1, max_data + 1)))
@@ -165,6 +176,7 @@ def draw_settings(rng, detect, max_data, previous=None):
     else:
         config.chest.smooth_thr = tuple(int(v) for v in rng.integers(60000, 1 << 16, size=2))
     config.chest.smooth_taps = draw_taps(rng, None if previous is None else previous.chest.smooth_taps)
+    assert accepted(config), f"drawn set breaks the commit check: {describe(config)}"
     return config
 
 
@@ -249,8 +261,11 @@ def build_sequence(tables, name, tables_seed="top/random", packets=(3, 5), max_d
     configs = configs[first:stop]
     specs = specs[first:stop]
     specs[0].lead = FIRST_LEAD
+    return captured_sequence(tables, name, tables_seed, configs, specs, first, random_ready)
 
-    # Pass every packet through its own channel
+
+def captured_sequence(tables, name, tables_seed, configs, specs, first, random_ready):
+    """Pass every packet through its own channel and put the packets one after the other."""
     rows = []
     for n, (config, spec) in enumerate(zip(configs, specs)):
         sent = air.transmit(tables, config.num_data, cp=128 if config.cp_long else 64, modulation=spec.modulation,
@@ -266,6 +281,22 @@ def build_sequence(tables, name, tables_seed="top/random", packets=(3, 5), max_d
     if random_ready:
         ready = tp.random_ready(samples.shape[1] // 2 + DRAIN_MARGIN, named_rng(f"{tables_seed}/{name}/ready"), 0.9)
     return Sequence(name=name, configs=configs, specs=specs, samples=samples, ready=ready)
+
+
+def build_meeting(tables, name, count=3):
+    """Packets of one frame format under two sets that differ elsewhere, for a commit placed at a detection."""
+    require_model()
+    rng = named_rng(f"top/random/{name}")
+    detect = tp.reset_config(1).detect
+    first = draw_settings(rng, detect, 2)
+    while True:
+        second = draw_settings(rng, detect, 2, first)
+        second.cp_long = first.cp_long
+        second.num_data = first.num_data
+        if accepted(second):
+            break
+    specs = [draw_spec(rng, n == 0) for n in range(count)]
+    return captured_sequence(tables, name, "top/random", [first] * (count - 1) + [second], specs, 0, False)
 
 
 def expect(sequence, tables):
