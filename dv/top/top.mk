@@ -135,9 +135,18 @@ random_seeds = $(subst $(space),$(comma),$(foreach n,$(shell seq 1 $(RANDOM_SEED
 comma := ,
 space := $(subst ,, )
 
-.PHONY: test-top-random-full test-top-random-cases-large $(RANDOM_FULL_RUNS)
-test-top-random-full: $(RANDOM_FULL_RUNS) test-top-random-cases-large
+# Packets of up to 12 data symbols, long enough for the estimator's correction to land and for slips
+RANDOM_LONG_RUNS ?= 2
+RANDOM_LONG_DATA := 12
+RANDOM_FULL_LONG_RUNS := $(foreach build,$(BUILDS),$(foreach run,$(shell seq 1 $(RANDOM_LONG_RUNS)),test-top-random-long-$(build)-$(run)))
+
+.PHONY: test-top-random-full test-top-random-cases-large $(RANDOM_FULL_RUNS) $(RANDOM_FULL_LONG_RUNS)
+test-top-random-full: $(RANDOM_FULL_RUNS) $(RANDOM_FULL_LONG_RUNS) test-top-random-cases-large
 $(RANDOM_FULL_RUNS): test-top-random-full-%:
 	$(RANDOM_RUN) --name top_random_full_$(subst -,_,$*) $(TOP_$(firstword $(subst -, ,$*))) \
 	  --env CK_RANDOM_SEEDS=$(call random_seeds,$(firstword $(subst -, ,$*)),$(lastword $(subst -, ,$*))) \
 	  --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_full_$(subst -,_,$*)
+$(RANDOM_FULL_LONG_RUNS): test-top-random-long-%:
+	$(RANDOM_RUN) --name top_random_long_$(subst -,_,$*) $(TOP_$(firstword $(subst -, ,$*))) \
+	  --env CK_RANDOM_SEEDS=$(call random_seeds,long-$(firstword $(subst -, ,$*)),$(lastword $(subst -, ,$*))) \
+	  --env CK_RANDOM_DATA=$(RANDOM_LONG_DATA) --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_long_$(subst -,_,$*)
