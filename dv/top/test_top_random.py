@@ -312,14 +312,14 @@ async def commit_meets_detection(dut, name, offset):
     first, second = sequence.configs[0], sequence.configs[-1]
 
     # The detection takes the set committed before its cycle, never one committed in it
-    taken = [first, second, second] if offset < 0 else [first, first, second]
-    other = [first, first, second] if offset < 0 else [first, second, second]
+    taken = [first, second] if offset < 0 else [first, first]
+    other = [first, first] if offset < 0 else [first, second]
     sequence.configs = other
     alternative = tr.expect(sequence, tables)
     sequence.configs = taken
     result = tr.expect(sequence, tables)
-    assert len(result.packets) == 3 and all(p.decision.ok for p in result.packets), (
-        f"seed {name}: the model did not receive all three packets")
+    assert len(result.packets) == 2 and all(p.decision.ok for p in result.packets), (
+        f"seed {name}: the model did not receive both packets")
     differ = tp.compare_beats([recorded_form(beat) for _, beat in alternative.stream], [b for _, b in result.stream])
     assert differ or len(alternative.stream) != len(result.stream), (
         f"seed {name}: both sets give the same beats, so the case cannot tell them apart")

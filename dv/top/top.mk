@@ -105,21 +105,17 @@ test-top-overrun-full-small:
 .PHONY: test-top-large-repeats $(TOP_LARGE_REPEATS)
 test-top-large-repeats: $(TOP_LARGE_REPEATS)
 
-# Random packet sequences with settings committed between packets, one named seed per build in CI
+# Random packet sequences with settings committed between packets, one named seed per build in CI,
+# and on the one-antenna build the commits placed against a detection's cycle
 RANDOM_RUN = $(SIM_RUN) --test-module test_top_random --env COCOTB_TEST_FILTER=random_sequences
 test-top-random-commits-small:
-	$(RANDOM_RUN) --name top_random_commits_small $(TOP_small) --env CK_RANDOM_SEEDS=ci-small-1 --env CK_RANDOM_PACKETS=3 \
-	  --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_commits_small
+	$(SIM_RUN) --test-module test_top_random --name top_random_commits_small $(TOP_small) \
+	  --env 'COCOTB_TEST_FILTER=random_sequences|commit_in_detection_cycle|commit_one_cycle_before_detection' \
+	  --env CK_RANDOM_SEEDS=ci-small-1 --env CK_RANDOM_PACKETS=3 --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_commits_small
 test-top-random-commits-large:
 	$(RANDOM_RUN) --name top_random_commits_large $(TOP_large) --env CK_RANDOM_SEEDS=ci-large-1 --env CK_RANDOM_PACKETS=3 \
 	  --env CK_RANDOM_DATA=1 --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_commits_large
 TESTS += test-top-random-commits-small test-top-random-commits-large
-
-# Commits placed against a detection's cycle, on the one-antenna build
-test-top-random-cases-small:
-	$(SIM_RUN) --test-module test_top_random --env 'COCOTB_TEST_FILTER=commit_in_detection_cycle|commit_one_cycle_before_detection' \
-	  --name top_random_cases_small $(TOP_small) --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_cases_small
-TESTS += test-top-random-cases-small
 
 # Named cases cut from failing seeds. The four-antenna cases take about a minute each, so they run
 # outside CI, beside the full random run.

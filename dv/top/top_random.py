@@ -1,5 +1,6 @@
 """Random packet sequences with settings committed between packets."""
 
+import copy
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -20,6 +21,7 @@ MODULATIONS = ("qpsk", "16qam", "64qam")
 SNR_DB = (10.0, 30.0)
 OFFSET_HZ = 8e6
 PPM = 40.0
+SLIP_PPM = 400.0
 FIRST_LEAD = 300
 LAST_TAIL = 300
 LONGEST_GAP = 400
@@ -71,6 +73,8 @@ class Sequence:
     result: object = None
     events: list = field(default_factory=list)
     skipped_reads: list = field(default_factory=list)
+    meets: list = field(default_factory=list)
+    spare: object = None
 
     @property
     def cycles(self):
@@ -214,11 +218,19 @@ def refused_words(rng, staged):
                                        | offset & REGS.TIMING1_OFFSET_MASK}
 
 
+def draw_ppm(rng):
+    """No sampling offset, one within 40 ppm, or now and then one large enough to slip in a long packet."""
+    pick = rng.random()
+    if pick < 0.15:
+        return float(rng.uniform(-SLIP_PPM, SLIP_PPM))
+    return float(rng.uniform(-PPM, PPM)) if pick < 0.45 else 0.0
+
+
 def draw_spec(rng, first):
     lead = FIRST_LEAD if first else (0 if rng.random() < 0.5 else 2 * int(rng.integers(1, LONGEST_GAP // 2)))
     return PacketSpec(profile=str(rng.choice(PROFILES)), snr_db=float(rng.uniform(*SNR_DB)),
                       offset_hz=float(rng.uniform(-OFFSET_HZ, OFFSET_HZ)),
-                      ppm=float(rng.uniform(-PPM, PPM)) if rng.random() < 0.3 else 0.0,
+                      ppm=draw_ppm(rng),
                       modulation=str(rng.choice(MODULATIONS)), lead=lead, dead=())
 
 
@@ -247,6 +259,8 @@ def build_sequence(tables, name, tables_seed="top/random", packets=(3, 5), max_d
     detect = tp.reset_config(1).detect
     configs = []
     specs = []
+    meets = []
+    spares = []
     previous = None
     for n in range(total):
         draw = named_rng(f"{tables_seed}/{name}", n + 1)
@@ -254,18 +268,30 @@ def build_sequence(tables, name, tables_seed="top/random", packets=(3, 5), max_d
         spec = draw_spec(draw, n == 0)
         if NUM_ANT > 1 and draw.random() < 0.5:
             spec.dead = tuple(a for a in range(NUM_ANT) if not config.ant_mask >> a & 1)
+
+        # Place some commits against a detection: in its cycle the packet keeps the set before
+        pick = draw.random()
+        meet = None if n == 0 or meets[-1] == 0 else 0 if pick < 0.15 else -1 if pick < 0.3 else None
+        spares.append(config)
+        if n == 0:
+            config.chest.smooth_taps = chest.reset_taps()
+        elif meet == 0:
+            config = copy.deepcopy(configs[-1])
         configs.append(config)
         specs.append(spec)
+        meets.append(meet)
         previous = config
     stop = total if count is None else first + count
-    configs = configs[first:stop]
-    specs = specs[first:stop]
-    specs[0].lead = FIRST_LEAD
-    return captured_sequence(tables, name, tables_seed, configs, specs, first, random_ready)
+    sequence = captured_sequence(tables, name, tables_seed, configs[first:stop], specs[first:stop], first,
+                                 random_ready)
+    sequence.meets = [None] + meets[first + 1:stop]
+    sequence.spare = spares[stop - 1]
+    return sequence
 
 
 def captured_sequence(tables, name, tables_seed, configs, specs, first, random_ready):
     """Pass every packet through its own channel and put the packets one after the other."""
+    specs[0].lead = FIRST_LEAD
     rows = []
     for n, (config, spec) in enumerate(zip(configs, specs)):
         sent = air.transmit(tables, config.num_data, cp=128 if config.cp_long else 64, modulation=spec.modulation,
@@ -283,7 +309,7 @@ def captured_sequence(tables, name, tables_seed, configs, specs, first, random_r
     return Sequence(name=name, configs=configs, specs=specs, samples=samples, ready=ready)
 
 
-def build_meeting(tables, name, count=3):
+def build_meeting(tables, name, count=2):
     """Packets of one frame format under two sets that differ elsewhere, for a commit placed at a detection."""
     require_model()
     rng = named_rng(f"top/random/{name}")
@@ -296,7 +322,8 @@ def build_meeting(tables, name, count=3):
         if accepted(second):
             break
     specs = [draw_spec(rng, n == 0) for n in range(count)]
-    return captured_sequence(tables, name, "top/random", [first] * (count - 1) + [second], specs, 0, False)
+    specs[0].lead = FIRST_LEAD
+    return captured_sequence(tables, name, "top/random", [first] + [second] * (count - 1), specs, 0, False)
 
 
 def expect(sequence, tables):
@@ -407,11 +434,46 @@ def plan_commits(sequence, rng):
     events = []
     staged = setting_words(sequence.configs[0])
     ready_at = 0
+    result = sequence.result
+
+    # Commits meet detections only where the model acquires exactly the packets sent
+    aligned = len(result.packets) == len(sequence.configs) and all(p.decision.ok for p in result.packets)
+    meets = sequence.meets if aligned and sequence.meets else [None] * len(sequence.configs)
+
+    def detection(k):
+        return rx.smp_cycle(result.packets[k].trigger) + FREEZE_LATENCY
+
     for n, (low, high) in enumerate(commit_windows(sequence)):
+        # Packet n kept the set before it, so the next set is committed in the cycle of its detection
+        if meets[n] == 0:
+            config = sequence.configs[n + 1] if n + 1 < len(sequence.configs) else sequence.spare
+            words = setting_words(config)
+            cycle = detection(n)
+            if ready_at + staged_cost(words, staged) + COMMIT_CYCLES + READ_MARGIN > cycle:
+                return None, f"no room to stage the set committed in the cycle of detection {n}"
+            events.append(Event(cycle=cycle, kind="exact", config=config, words=words,
+                                label=f"set {n + 1} in the cycle of detection {n}"))
+            staged = words
+            ready_at = cycle
+            continue
         if n + 1 >= len(sequence.configs):
             break
         config = sequence.configs[n + 1]
         words = setting_words(config)
+        if meets[n + 1] == 0:
+            continue
+
+        # Commit the set of packet n + 1 one cycle ahead of its detection, unless the mask changes and
+        # must be in force from the re-arm
+        if meets[n + 1] == -1 and config.ant_mask == sequence.configs[n].ant_mask:
+            cycle = detection(n + 1) - 1
+            if ready_at + staged_cost(words, staged) + COMMIT_CYCLES + READ_MARGIN > cycle:
+                return None, f"no room to stage set {n + 1} ahead of its detection"
+            events.append(Event(cycle=cycle, kind="exact", config=config, words=words,
+                                label=f"set {n + 1} one cycle ahead of detection {n + 1}"))
+            staged = words
+            ready_at = cycle
+            continue
         opening = low
         low = max(opening, ready_at + staged_cost(words, staged) + COMMIT_CYCLES)
         if low > high:
