@@ -112,8 +112,11 @@ test-top-random-commits-small:
 	$(SIM_RUN) --test-module test_top_random --name top_random_commits_small $(TOP_small) \
 	  --env 'COCOTB_TEST_FILTER=random_sequences|commit_in_detection_cycle|commit_one_cycle_before_detection' \
 	  --env CK_RANDOM_SEEDS=ci-small-1 --env CK_RANDOM_PACKETS=3 --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_commits_small
+
+# The four-antenna seed has two packets of one data symbol, because three took over two minutes of CPU.
+# It changes the mask from 0xc to 0xf between packets that follow with no gap.
 test-top-random-commits-large:
-	$(RANDOM_RUN) --name top_random_commits_large $(TOP_large) --env CK_RANDOM_SEEDS=ci-large-1 --env CK_RANDOM_PACKETS=3 \
+	$(RANDOM_RUN) --name top_random_commits_large $(TOP_large) --env CK_RANDOM_SEEDS=ci-large-2 --env CK_RANDOM_PACKETS=2 \
 	  --env CK_RANDOM_DATA=1 --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_commits_large
 TESTS += test-top-random-commits-small test-top-random-commits-large
 
