@@ -149,3 +149,12 @@ $(RANDOM_FULL_LONG_RUNS): test-top-random-long-%:
 	$(RANDOM_RUN) --name top_random_long_$(subst -,_,$*) $(TOP_$(firstword $(subst -, ,$*))) \
 	  --env CK_RANDOM_SEEDS=$(call random_seeds,long-$(firstword $(subst -, ,$*)),$(lastword $(subst -, ,$*))) \
 	  --env CK_RANDOM_DATA=$(RANDOM_LONG_DATA) --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_long_$(subst -,_,$*)
+
+# The one-antenna runs of the full set under Verilator, with the model of make coverage-rtl, several
+# times faster than the simulator
+RANDOM_VERILATOR_RUN = $(PYTHON) scripts/coverage_sim.py --build $(abspath $(COVERAGE_BUILD))/sim \
+  --models $(abspath $(COVERAGE_BUILD))/models --runtime $(abspath $(COVERAGE_BUILD))/runtime
+.PHONY: test-top-random-full-verilator
+test-top-random-full-verilator:
+	$(MAKE) BUILD=$(COVERAGE_BUILD) SIM_RUN='$(RANDOM_VERILATOR_RUN)' \
+	  $(filter test-top-random-full-small-% test-top-random-long-small-%,$(RANDOM_FULL_RUNS) $(RANDOM_FULL_LONG_RUNS))
