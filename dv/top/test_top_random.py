@@ -214,8 +214,9 @@ async def run_sequence(dut, tables, sequence):
                   f"{sum(e.kind != 'read' for e in sequence.events)} commits planned, "
                   f"{len(sequence.skipped_reads)} reads without a window")
 
-    # Start from reset with the first set committed
+    # Stop any stimulus left by a seed that ended early, then start from reset with the first set committed
     await FallingEdge(dut.clk)
+    await Runner(dut, f"seed {name} idle").run()
     apb = await start(dut)
     session = Session(dut, apb, sequence)
     await configure(dut, session, tables)

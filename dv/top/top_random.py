@@ -59,6 +59,7 @@ class Event:
     config: object = None
     words: dict = field(default_factory=dict)
     latest: int = None
+    earliest: int = None
     read: object = None
     label: str = ""
 
@@ -421,7 +422,8 @@ def plan_reads(sequence, rng):
             skipped.append(label)
             continue
         read.cycle = int(rng.integers(low, high - ACCESS_CYCLES + 1))
-        events.append(Event(cycle=read.cycle, kind="read", read=read, latest=high - ACCESS_CYCLES, label=label))
+        events.append(Event(cycle=read.cycle, kind="read", read=read, latest=high - ACCESS_CYCLES, earliest=low,
+                            label=label))
     return events, skipped
 
 
@@ -509,6 +511,26 @@ def plan_commits(sequence, rng):
     return events, None
 
 
+def clear_exact(commits, reads):
+    """Move reads away from the cycles before a commit placed against a detection, or drop them."""
+    kept = []
+    dropped = []
+    for event in reads:
+        clash = next((c for c in commits if c.kind == "exact" and event.cycle is not None
+                      and c.cycle - 4 * COMMIT_CYCLES <= event.cycle <= c.cycle + 2 * ACCESS_CYCLES), None)
+        if clash is None:
+            kept.append(event)
+        elif clash.cycle + 3 * ACCESS_CYCLES <= event.latest:
+            event.cycle = event.read.cycle = clash.cycle + 3 * ACCESS_CYCLES
+            kept.append(event)
+        elif clash.cycle - 5 * COMMIT_CYCLES >= event.earliest:
+            event.cycle = event.read.cycle = clash.cycle - 5 * COMMIT_CYCLES
+            kept.append(event)
+        else:
+            dropped.append(event.label)
+    return kept, dropped
+
+
 def plan(sequence, tables, rng):
     """Run the model and place every commit and read; the plan fails when a set cannot be staged in time."""
     expect(sequence, tables)
@@ -516,6 +538,8 @@ def plan(sequence, tables, rng):
     if commits is None:
         return problem
     reads, skipped = plan_reads(sequence, rng)
+    reads, moved_off = clear_exact(commits, reads)
+    skipped += moved_off
     timed = sorted([e for e in commits + reads if e.cycle is not None], key=lambda e: e.cycle)
     sequence.events = timed + [e for e in reads if e.cycle is None]
     sequence.skipped_reads = skipped
