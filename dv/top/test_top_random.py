@@ -4,6 +4,7 @@ import os
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 import top_packets as tp
 import top_random as tr
@@ -214,10 +215,11 @@ async def run_sequence(dut, tables, sequence):
                   f"{sum(e.kind != 'read' for e in sequence.events)} commits planned, "
                   f"{len(sequence.skipped_reads)} reads without a window")
 
-    # Stop any stimulus left by a seed that ended early, then start from reset with the first set committed
-    await FallingEdge(dut.clk)
-    await Runner(dut, f"seed {name} idle").run()
+    # Start from reset, stop any stimulus left by a seed that ended early, then commit the first set
+    if get_sim_time(unit="ps") > 0:
+        await FallingEdge(dut.clk)
     apb = await start(dut)
+    await Runner(dut, f"seed {name} idle").run()
     session = Session(dut, apb, sequence)
     await configure(dut, session, tables)
     runner = Runner(dut, f"seed {name}")
