@@ -293,12 +293,18 @@ async def random_sequences(dut):
     assert not failures, f"{len(failures)} of {len(seeds)} seeds failed: " + " | ".join(failures)
 
 
-async def directed(dut, name, first, count, antennas):
+async def directed(dut, name, first, count, antennas, max_data=4):
     """Rerun packets first to first + count - 1 of a named seed that once failed."""
     assert NUM_ANT == antennas, f"this case runs on the {antennas}-antenna build, this one has {NUM_ANT}"
     tables = model_tables()
-    compared, beats, problems = await run_seed(dut, tables, name, first=first, count=count)
+    compared, beats, problems = await run_seed(dut, tables, name, first=first, count=count, max_data=max_data)
     assert not problems, f"seed {name}, packets {first} to {first + count - 1}: " + "; ".join(problems[:4])
+
+
+@cocotb.test()
+async def freeze_and_false_trigger_in_one_pair(dut):
+    """A trigger on sample 0 of a pair and its false trigger on sample 1 (seed long-small-7-3, packets 2 to 4)."""
+    await directed(dut, "long-small-7-3", 2, 3, 1, max_data=12)
 
 
 @cocotb.test()

@@ -120,8 +120,11 @@ test-top-random-commits-large:
 	  --env CK_RANDOM_DATA=1 --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_commits_large
 TESTS += test-top-random-commits-small test-top-random-commits-large
 
-# Named cases cut from failing seeds. The four-antenna cases take about a minute each, so they run
+# Named cases cut from failing seeds. They take a minute or more each in the simulator, so they run
 # outside CI, beside the full random run.
+test-top-random-cases-small:
+	$(SIM_RUN) --test-module test_top_random --env 'COCOTB_TEST_FILTER=freeze_and_false_trigger_in_one_pair' \
+	  --name top_random_cases_small $(TOP_small) --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_cases_small
 test-top-random-cases-large:
 	$(SIM_RUN) --test-module test_top_random --env 'COCOTB_TEST_FILTER=mask_change_then_detection_across_rearm' \
 	  --name top_random_cases_large $(TOP_large) --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_cases_large
@@ -139,8 +142,8 @@ RANDOM_LONG_RUNS ?= 2
 RANDOM_LONG_DATA := 12
 RANDOM_FULL_LONG_RUNS := $(foreach build,$(BUILDS),$(foreach run,$(shell seq 1 $(RANDOM_LONG_RUNS)),test-top-random-long-$(build)-$(run)))
 
-.PHONY: test-top-random-full test-top-random-cases-large $(RANDOM_FULL_RUNS) $(RANDOM_FULL_LONG_RUNS)
-test-top-random-full: $(RANDOM_FULL_RUNS) $(RANDOM_FULL_LONG_RUNS) test-top-random-cases-large
+.PHONY: test-top-random-full test-top-random-cases-small test-top-random-cases-large $(RANDOM_FULL_RUNS) $(RANDOM_FULL_LONG_RUNS)
+test-top-random-full: $(RANDOM_FULL_RUNS) $(RANDOM_FULL_LONG_RUNS) test-top-random-cases-small test-top-random-cases-large
 $(RANDOM_FULL_RUNS): test-top-random-full-%:
 	$(RANDOM_RUN) --name top_random_full_$(subst -,_,$*) $(TOP_$(firstword $(subst -, ,$*))) \
 	  --env CK_RANDOM_SEEDS=$(call random_seeds,$(firstword $(subst -, ,$*)),$(lastword $(subst -, ,$*))) \
