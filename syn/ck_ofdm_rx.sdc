@@ -17,20 +17,19 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
-# Time a unit's data ports against its neighbours
-# A unit laid out alone takes its data ports on a virtual clock, which the
-# layout keeps at the arrival of the unit's own clock tree, because the
-# neighbours that drive and load these ports sit on the same tree. The whole
-# receiver and the reset of every top stay on clk at the port.
+# Time data ports against their neighbours
+# Every top takes its data ports on a virtual clock, which the layout keeps at
+# the arrival of the block's own clock tree, because the logic that drives and
+# loads these ports sits on the same balanced tree: a unit's neighbours in the
+# receiver, and the chip logic around the whole receiver. Timed against clk at
+# the port instead, every input path of the receiver took about 250 ps of hold
+# buffers at the fast corner, which cost the slow corner its setup margin. The
+# reset stays on clk at the port, where its release window is specified.
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-if {[current_design] eq "ck_ofdm_rx"} {
-  set port_clock clk
-} else {
-  set port_clock neighbour_clk
-  create_clock -name $port_clock -period $clock_period
-  set_clock_uncertainty -setup $setup_uncertainty [get_clocks $port_clock]
-  set_clock_uncertainty -hold $hold_uncertainty [get_clocks $port_clock]
-}
+set port_clock neighbour_clk
+create_clock -name $port_clock -period $clock_period
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks $port_clock]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks $port_clock]
 
 # Constrain data inputs and outputs
 set_input_delay -max $input_max -clock $port_clock $data_inputs
