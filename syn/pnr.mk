@@ -65,6 +65,31 @@ equiv-%:
 	$(EQUIV_CMD) ck_$* rtl/$(TOP)_$(PNR_BUILD).f $(EQUIV_HOME) ck_$*.v ck_$*_routed.v || exit 1; \
 	if [ $$layout -ne 0 ]; then echo "equiv: ck_$* is equivalent, but its layout checks failed"; exit 1; fi
 
+# Prove the whole build's synthesized and routed netlists equal to its RTL (outside CI)
+# Both netlists are the ones that make pnr laid out and routed. The build is
+# synthesized once more only for the stages that guide the checker, because
+# make synth does not keep them. The checker believes nothing in the stages,
+# so a synthesis run that came out different only slows the proof.
+EQUIV_TOP_HOME = $(abspath $(BUILD))/equiv/$(PNR_BUILD)/top
+
+.PHONY: equiv-top
+
+equiv-top:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "equiv: no routed netlist in $(PNR_RESULTS), run make pnr PNR_BUILD=$(PNR_BUILD)"; exit 1; }
+	@rm -rf $(EQUIV_TOP_HOME)
+	@mkdir -p $(EQUIV_TOP_HOME)/in
+	@echo "equiv: synthesizing the $(PNR_BUILD) build with its stages"
+	@CK_SYNTH_STAGES=$(EQUIV_TOP_HOME)/in/stages $(SYNTH_CMD) $(TOP) rtl/$(TOP)_$(PNR_BUILD).f syn/ck_ofdm_rx.sdc $(EQUIV_TOP_HOME)/synth > $(EQUIV_TOP_HOME)/synth.log 2>&1 || \
+	  { tail -n 20 $(EQUIV_TOP_HOME)/synth.log; echo "equiv: synthesis of the $(PNR_BUILD) build failed"; exit 1; }
+	@if cmp -s $(EQUIV_TOP_HOME)/synth/$(TOP).v $(PNR_RESULTS)/1_2_yosys.v; then \
+	  echo "equiv: the stages come from the netlist that was laid out"; \
+	else \
+	  echo "equiv: this synthesis run differs from the netlist that was laid out, so its stages guide the proof less"; \
+	fi
+	@cp $(PNR_RESULTS)/1_2_yosys.v $(EQUIV_TOP_HOME)/in/$(TOP).v
+	@cp $(PNR_RESULTS)/6_final.v $(EQUIV_TOP_HOME)/in/$(TOP)_routed.v
+	@$(EQUIV_CMD) $(TOP) rtl/$(TOP)_$(PNR_BUILD).f $(EQUIV_TOP_HOME) $(TOP).v $(TOP)_routed.v
+
 # Units under the receiver top, smallest first
 # The four antennas' FFTs are one module, so one layout of ck_fft stands for
 # each of them.
