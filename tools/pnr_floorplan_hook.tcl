@@ -3,7 +3,7 @@
 # Keep virtual port clocks on the tree
 # The router gives each virtual clock of port delays the arrival of the
 # block's own tree as its latency, at this and every later step, so that a
-# unit's ports are timed as its neighbours on the same tree would drive and
+# block's ports are timed as its neighbours on the same tree would drive and
 # load them. A block without a virtual clock is left as it is.
 set virtual_clocks {}
 foreach clock [all_clocks] {
