@@ -46,7 +46,10 @@ pnr:
 EQUIV_HOME = $(abspath $(BUILD))/equiv/$(PNR_BUILD)/$*
 EQUIV_PNR_HOME = $(abspath $(BUILD))/pnr/$(PNR_BUILD)_$*
 EQUIV_RESULTS = $(EQUIV_PNR_HOME)/results/asap7/ck_$*_$(PNR_BUILD)/base
-EQUIV_PNR = PNR_TOP=ck_$* PNR_NETLIST=$(EQUIV_HOME)/in/ck_$*.v PNR_HOME=$(EQUIV_PNR_HOME)
+
+# Call the layout through a variable, so that make -n prints the recipe line
+# that runs it instead of running the line with its proofs.
+EQUIV_PNR = $(MAKE) --no-print-directory pnr PNR_TOP=ck_$* PNR_NETLIST=$(EQUIV_HOME)/in/ck_$*.v PNR_HOME=$(EQUIV_PNR_HOME)
 
 equiv-%:
 	@mkdir -p $(EQUIV_HOME)/in
@@ -55,10 +58,10 @@ equiv-%:
 	  { tail -n 20 $(EQUIV_HOME)/synth.log; echo "equiv: synthesis of ck_$* failed"; exit 1; }
 	@echo "equiv: laying out ck_$*"
 	@layout=0; \
-	$(MAKE) --no-print-directory pnr $(EQUIV_PNR) || layout=1; \
+	$(EQUIV_PNR) || layout=1; \
 	if [ $$layout -ne 0 ] && [ -f $(EQUIV_RESULTS)/5_route.odb ] && grep -q '^make.*\*\*\*' $(EQUIV_PNR_HOME)/flow_finish.log; then \
 	  echo "equiv: the layout flow of ck_$* stopped after routing, reporting the routed stage"; \
-	  $(MAKE) --no-print-directory pnr $(EQUIV_PNR) PNR_STAGE=route || true; \
+	  $(EQUIV_PNR) PNR_STAGE=route || true; \
 	fi; \
 	test -f $(EQUIV_RESULTS)/6_final.v || { echo "equiv: no routed netlist of ck_$*"; exit 1; }; \
 	cp $(EQUIV_RESULTS)/6_final.v $(EQUIV_HOME)/in/ck_$*_routed.v; \
@@ -90,10 +93,11 @@ equiv-top:
 	@cp $(PNR_RESULTS)/6_final.v $(EQUIV_TOP_HOME)/in/$(TOP)_routed.v
 	@$(EQUIV_CMD) $(TOP) rtl/$(TOP)_$(PNR_BUILD).f $(EQUIV_TOP_HOME) $(TOP).v $(TOP)_routed.v
 
-# Units under the receiver top, smallest first
+# Units under the receiver top, smallest first, fine timing last
 # The four antennas' FFTs are one module, so one layout of ck_fft stands for
 # each of them.
-PNR_UNITS ?= input out_buffer framer align_buffer rx_ctrl bin_store derotate regs pilot_track chest equalize detect timing fft
+CK_UNITS := cut_end input out_buffer framer align_buffer rx_ctrl bin_store derotate regs pilot_track chest equalize detect fft timing
+PNR_UNITS ?= $(CK_UNITS)
 UNITS_LOG = $(abspath $(BUILD))/units/$(PNR_BUILD)
 
 .PHONY: pnr-units
@@ -121,3 +125,31 @@ pnr-units:
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr-units: failed:$$failed"; exit 1; fi; \
 	echo "pnr-units: every unit of the $(PNR_BUILD) build passed"
+
+# Count the top's own logic between the units
+# Every unit is a black box but the register block, whose type parameters a
+# box can't take, so it is built and kept apart. The cells left in the top
+# are the logic that no unit layout holds.
+# This logic is not laid out. In the large build it is 66 cells, 11 of them
+# registers (make synth-glue PNR_BUILD=large), and a layout of it alone would
+# need an abstract of every unit around it. Its paths start and end in the
+# units, whose layouts time them through their port delays.
+GLUE_HOME = $(abspath $(BUILD))/synth/$(PNR_BUILD)_glue
+GLUE_BOXES = $(addprefix ck_,$(filter-out regs,$(CK_UNITS)))
+
+.PHONY: synth-glue
+
+synth-glue:
+	@mkdir -p $(GLUE_HOME)
+	@echo "synth-glue: $(TOP) of the $(PNR_BUILD) build with every unit outside the top"
+	@CK_SYNTH_BLACKBOXES="$(GLUE_BOXES)" CK_SYNTH_KEEP=ck_regs $(SYNTH_CMD) $(TOP) rtl/$(TOP)_$(PNR_BUILD).f syn/ck_ofdm_rx.sdc $(GLUE_HOME) > $(GLUE_HOME)/synth.log 2>&1 || \
+	  { tail -n 20 $(GLUE_HOME)/synth.log; echo "synth-glue: synthesis failed"; exit 1; }
+	@awk -v top="=== $(TOP) ===" -v units=$(words $(CK_UNITS)) ' \
+	  $$0 == top { inside = 1; next } \
+	  /^===/ { inside = 0 } \
+	  inside && $$3 ~ /_ASAP7_/ { cells += $$1; area += $$2; if ($$3 ~ /^DFF/) registers += $$1 } \
+	  inside && ($$3 ~ /^ck_/ || $$4 ~ /^ck_/) { instances += $$1 } \
+	  END { \
+	    if (cells == 0 || instances < units) { print "synth-glue: unparsed cell report"; exit 1 } \
+	    printf "synth-glue: %d cells, %d of them registers, %.3f um2, beside %d unit instances\n", cells, registers, area, instances \
+	  }' $(GLUE_HOME)/cells.rpt
