@@ -104,3 +104,60 @@ test-top-overrun-full-small:
 
 .PHONY: test-top-large-repeats $(TOP_LARGE_REPEATS)
 test-top-large-repeats: $(TOP_LARGE_REPEATS)
+
+# Random packet sequences with settings committed between packets, one named seed per build in CI,
+# and on the one-antenna build the commits placed against a detection's cycle
+RANDOM_RUN = $(SIM_RUN) --test-module test_top_random --env COCOTB_TEST_FILTER=random_sequences
+test-top-random-commits-small:
+	$(SIM_RUN) --test-module test_top_random --name top_random_commits_small $(TOP_small) \
+	  --env 'COCOTB_TEST_FILTER=random_sequences|commit_in_detection_cycle|commit_one_cycle_before_detection' \
+	  --env CK_RANDOM_SEEDS=ci-small-1 --env CK_RANDOM_PACKETS=3 --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_commits_small
+
+# The four-antenna seed has two packets of one data symbol, because three took over two minutes of CPU.
+# It changes the mask from 0xc to 0xf between packets that follow with no gap.
+test-top-random-commits-large:
+	$(RANDOM_RUN) --name top_random_commits_large $(TOP_large) --env CK_RANDOM_SEEDS=ci-large-2 --env CK_RANDOM_PACKETS=2 \
+	  --env CK_RANDOM_DATA=1 --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_commits_large
+TESTS += test-top-random-commits-small test-top-random-commits-large
+
+# Named cases cut from failing seeds. They take a minute or more each in the simulator, so they run
+# outside CI, beside the full random run.
+test-top-random-cases-small:
+	$(SIM_RUN) --test-module test_top_random --env 'COCOTB_TEST_FILTER=freeze_and_false_trigger_in_one_pair' \
+	  --name top_random_cases_small $(TOP_small) --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_cases_small
+test-top-random-cases-large:
+	$(SIM_RUN) --test-module test_top_random --env 'COCOTB_TEST_FILTER=mask_change_then_detection_across_rearm' \
+	  --name top_random_cases_large $(TOP_large) --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_cases_large
+
+# Many seeds outside CI, RANDOM_SEEDS_PER_RUN seeds to a run, the runs in parallel under make -j
+RANDOM_RUNS ?= 8
+RANDOM_SEEDS_PER_RUN ?= 4
+RANDOM_FULL_RUNS := $(foreach build,$(BUILDS),$(foreach run,$(shell seq 1 $(RANDOM_RUNS)),test-top-random-full-$(build)-$(run)))
+random_seeds = $(subst $(space),$(comma),$(foreach n,$(shell seq 1 $(RANDOM_SEEDS_PER_RUN)),$(1)-$(2)-$(n)))
+comma := ,
+space := $(subst ,, )
+
+# Packets of up to 12 data symbols, long enough for the estimator's correction to land and for slips
+RANDOM_LONG_RUNS ?= 2
+RANDOM_LONG_DATA := 12
+RANDOM_FULL_LONG_RUNS := $(foreach build,$(BUILDS),$(foreach run,$(shell seq 1 $(RANDOM_LONG_RUNS)),test-top-random-long-$(build)-$(run)))
+
+.PHONY: test-top-random-full test-top-random-cases-small test-top-random-cases-large $(RANDOM_FULL_RUNS) $(RANDOM_FULL_LONG_RUNS)
+test-top-random-full: $(RANDOM_FULL_RUNS) $(RANDOM_FULL_LONG_RUNS) test-top-random-cases-small test-top-random-cases-large
+$(RANDOM_FULL_RUNS): test-top-random-full-%:
+	$(RANDOM_RUN) --name top_random_full_$(subst -,_,$*) $(TOP_$(firstword $(subst -, ,$*))) \
+	  --env CK_RANDOM_SEEDS=$(call random_seeds,$(firstword $(subst -, ,$*)),$(lastword $(subst -, ,$*))) \
+	  --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_full_$(subst -,_,$*)
+$(RANDOM_FULL_LONG_RUNS): test-top-random-long-%:
+	$(RANDOM_RUN) --name top_random_long_$(subst -,_,$*) $(TOP_$(firstword $(subst -, ,$*))) \
+	  --env CK_RANDOM_SEEDS=$(call random_seeds,long-$(firstword $(subst -, ,$*)),$(lastword $(subst -, ,$*))) \
+	  --env CK_RANDOM_DATA=$(RANDOM_LONG_DATA) --plusarg top_dir=$(abspath $(BUILD))/sim/top_random_long_$(subst -,_,$*)
+
+# The one-antenna runs of the full set under Verilator, with the model of make coverage-rtl, several
+# times faster than the simulator
+RANDOM_VERILATOR_RUN = $(PYTHON) scripts/coverage_sim.py --build $(abspath $(COVERAGE_BUILD))/sim \
+  --models $(abspath $(COVERAGE_BUILD))/models --runtime $(abspath $(COVERAGE_BUILD))/runtime
+.PHONY: test-top-random-full-verilator
+test-top-random-full-verilator:
+	$(MAKE) BUILD=$(COVERAGE_BUILD) SIM_RUN='$(RANDOM_VERILATOR_RUN)' \
+	  $(filter test-top-random-full-small-% test-top-random-long-small-%,$(RANDOM_FULL_RUNS) $(RANDOM_FULL_LONG_RUNS))
