@@ -229,7 +229,9 @@ Gain strobes
 ends: after a false trigger, after a sync failure, when the last sample of a
 received packet has entered, and when the receiver is disabled after a freeze
 and before the matching release. Freeze and release alternate, starting with
-a freeze.
+a freeze, and never fall in the same cycle. When the detector abandons a
+trigger within the pair that holds it, the release follows the freeze one
+cycle later.
 
 Clock and reset
 ---------------

@@ -154,6 +154,14 @@ An event that does not belong to the current state is ignored. The detector
 and fine timing produce their events only in the states shown, and the
 sequencer checks this with assertions.
 
+The detector can trigger on sample 0 of a pair and abandon that trigger on
+sample 1, so that ``agc_freeze`` and ``false_trig`` arrive in the same cycle
+in search. The sequencer then counts both the detection and the false
+trigger and stays in search. It also takes over the release, because the
+detector's own ``agc_release`` would meet the freeze. The receiver passes
+the detector's release to the port only in cycles without a freeze, and the
+sequencer strobes ``agc_release`` in the next cycle instead.
+
 Packet bits
 -----------
 

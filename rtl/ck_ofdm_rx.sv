@@ -605,8 +605,9 @@ module ck_ofdm_rx
   );
 
   // Drive the gain strobes
+  // The sequencer releases a trigger that the detector abandons in the same pair, one cycle later.
   assign agc_freeze  = det_freeze;
-  assign agc_release = det_release || seq_release;
+  assign agc_release = (det_release && !det_freeze) || seq_release;
 
   // Collect status for the registers
   always_comb begin
@@ -671,7 +672,6 @@ module ck_ofdm_rx
         fft_last == {NUM_ANT{fft_last[0]}} && fft_k == {NUM_ANT{fft_k[0]}} &&
         fft_exp == {NUM_ANT{fft_exp[0]}} && fft_tag == {NUM_ANT{fft_tag[0]}});
   freeze_and_release_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(det_freeze && (det_release || seq_release)));
+  assert property (@(posedge clk) disable iff (!rst_n) !(agc_freeze && agc_release));
 
 endmodule

@@ -75,6 +75,7 @@ module ck_rx_ctrl
   logic                    bound_passed;
   logic                    freeze_seen;
   logic                    false_seen;
+  logic                    pair_false;
   logic                    dec_pass;
   logic                    dec_fail;
   logic                    run_step;
@@ -101,7 +102,8 @@ module ck_rx_ctrl
   assign bound_lead = in_next_q - bound_q;
   assign bound_passed = !bound_lead[SIDX_W-1];
   assign freeze_seen = enable && state_q == SEQ_SEARCH && agc_freeze;
-  assign false_seen = enable && state_q == SEQ_ACQ && false_trig;
+  assign pair_false = freeze_seen && false_trig;
+  assign false_seen = (enable && state_q == SEQ_ACQ && false_trig) || pair_false;
   assign dec_pass = enable && state_q == SEQ_FINE && dec_valid && dec_ok;
   assign dec_fail = enable && state_q == SEQ_FINE && dec_valid && !dec_ok;
   assign run_step = enable && state_q == SEQ_RUN && bound_passed;
@@ -124,7 +126,7 @@ module ck_rx_ctrl
       case (state_q)
         SEQ_IDLE: state_d = SEQ_SEARCH;
         SEQ_SEARCH: begin
-          if (agc_freeze) begin
+          if (agc_freeze && !false_trig) begin
             state_d = SEQ_ACQ;
           end
         end
@@ -251,7 +253,8 @@ module ck_rx_ctrl
     end else begin
       rearm           <= dec_fail || run_end;
       seq_abort       <= disable_seen;
-      agc_release     <= dec_fail || run_end || disable_release;
+      // Release a trigger abandoned in its own pair one cycle after its freeze
+      agc_release     <= dec_fail || run_end || disable_release || pair_false;
       stat_detect     <= freeze_seen;
       stat_false_trig <= false_seen;
       stat_sync_fail  <= dec_fail;
@@ -288,7 +291,7 @@ module ck_rx_ctrl
   assert property (@(posedge clk) disable iff (!rst_n) rearm |-> agc_release)
   else $error("ck_rx_ctrl: re-arm without release");
 
-  assert property (@(posedge clk) disable iff (!rst_n) freeze_seen |=> state_q == SEQ_ACQ && cur_pkt
+  assert property (@(posedge clk) disable iff (!rst_n) freeze_seen && !false_trig |=> state_q == SEQ_ACQ && cur_pkt
                                                                         == $past(
       fill_pkt_q
   ))

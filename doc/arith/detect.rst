@@ -248,7 +248,9 @@ hold at most one trigger and one false trigger. When both fall in the same
 pair, ``agc_freeze`` and ``false_trig`` are strobed in the same cycle, and
 ``trig_sidx`` tells whether the trigger came first (sample 0) or second
 (sample 1). With ``plateau_hold`` and ``acc_len`` above one a false trigger
-always follows its own trigger.
+always follows its own trigger. The detector's ``agc_release`` then meets its
+``agc_freeze``, and the receiver moves that release to the next cycle at its
+port.
 
 The settings are registered once before use, and ``Q`` follows the table
 through three registers, so a change of ``par`` or ``short_coef`` reaches the

@@ -395,7 +395,8 @@ class Sequencer:
 
         # Events of this cycle
         freeze_seen = enable and state == SEARCH and inputs.agc_freeze
-        false_seen = enable and state == ACQ and inputs.false_trig
+        pair_false = freeze_seen and inputs.false_trig
+        false_seen = (enable and state == ACQ and inputs.false_trig) or pair_false
         dec_pass = enable and state == FINE and inputs.dec_valid and inputs.dec_ok
         dec_fail = enable and state == FINE and inputs.dec_valid and not inputs.dec_ok
         run_step = enable and state == RUN and passed
@@ -416,7 +417,7 @@ class Sequencer:
         elif state == IDLE:
             next_state = SEARCH
         elif state == SEARCH:
-            next_state = ACQ if inputs.agc_freeze else SEARCH
+            next_state = ACQ if inputs.agc_freeze and not inputs.false_trig else SEARCH
         elif state == ACQ:
             next_state = SEARCH if inputs.false_trig else FINE if inputs.fall_valid else ACQ
         elif state == FINE:
@@ -448,7 +449,7 @@ class Sequencer:
 
         self.out = {
             "rearm": int(bool(dec_fail or run_end)),
-            "agc_release": int(bool(dec_fail or run_end or disable_release)),
+            "agc_release": int(bool(dec_fail or run_end or disable_release or pair_false)),
             "seq_abort": int(bool(disable_seen)),
             "stat_detect": int(bool(freeze_seen)),
             "stat_false_trig": int(bool(false_seen)),

@@ -696,6 +696,31 @@ async def test_false_trigger_and_release(dut):
 
 
 @cocotb.test()
+async def test_false_trigger_in_trigger_pair(dut):
+    """A trigger and its false trigger in one pair, then a real packet."""
+    await start_clock(dut)
+    length = 9000
+    start, cp_long, num_data = 2600, 1, 8
+    builder = new_builder(length)
+    builder.context(0, cp_long, num_data)
+    builder.stream(4, continuous(length))
+    trigger = builder.sample_cycle(500)
+    builder.set(trigger, agc_freeze=1, false_trig=1)
+    builder.packet(start)
+    expected, actual = await run_scenario(dut, "false trigger in the trigger pair", builder)
+
+    # Count both and release one cycle after the freeze
+    model = expected.strobes
+    assert model["stat_false_trig"] == [trigger + 1], f"model counts false triggers at {model['stat_false_trig']}"
+    assert len(model["stat_detect"]) == 2, f"model counts {len(model['stat_detect'])} detections"
+    assert trigger + 1 in model["agc_release"], "model gives no release after the abandoned trigger"
+    assert trigger not in model["agc_release"], "model releases in the freeze cycle"
+    for name in ("stat_false_trig", "stat_detect", "agc_release", "rearm", "stat_packet"):
+        assert actual.strobes[name] == model[name], f"{name} at {actual.strobes[name]}, expected {model[name]}"
+    check_packet_windows("false trigger in the trigger pair", actual, start, cp_long, num_data)
+
+
+@cocotb.test()
 async def test_short_packet(dut):
     """Packets that end before their decision: the re-arm catches up."""
     await start_clock(dut)
