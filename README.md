@@ -25,6 +25,9 @@ an 8-bit reliability weight over AXI4-Stream. It is configured over APB4.
 
 ## Features
 
+- Input stage: a sample cycle needs the valid of every antenna in the
+  active mask. The next packet's mask takes effect at the second pair after
+  the re-arm's resume pair, whatever the input gaps.
 - Two builds from one RTL: `rtl/ck_ofdm_rx_small.f` (one antenna) and
   `rtl/ck_ofdm_rx_large.f` (four antennas), selected by `CK_NUM_ANT`.
 - Packet detector: lag-64 delay-and-correlate summed over antennas, normalized
@@ -115,6 +118,12 @@ Outside CI:
 - `make test` runs every test in the simulator, the one-antenna top-level
   tests included, and `make test-top-random-small` both random start states
   (CI takes one).
+- `make test-top-random-full` (and `-full-verilator` for its one-antenna
+  part) runs constrained-random sequences of 3 to 5 packets on both builds,
+  each packet with a new setting set committed during the one before, some
+  in the cycle of a detection, every beat, strobe, counter and result
+  register compared with the model. CI runs one seed per build
+  (`make test-top-random-commits-small` and `-large`).
 - `make test-top-large-repeats` runs the four-antenna repeats of the drop,
   disable, reset, stall, gap and slip tests.
 - `make test-top-capacity-full-small` runs the alignment buffer's full run of
@@ -128,7 +137,9 @@ Outside CI:
   `syn/`, and `make pnr-units PNR_BUILD=large` lays out and proves each unit
   of the large build from the same settings. `make equiv-<unit>`
   synthesizes and lays out one unit alone and checks both netlists against
-  its RTL.
+  its RTL. `make equiv-top` proves the whole build's synthesized and routed
+  netlists from `make pnr` against its RTL, and `make synth-glue` counts the
+  top's own logic between the units.
 - `make gate-test` runs the small build's synthesized netlist on the single
   packet test, every beat compared with the model, and `make gate-reset`
   starts that netlist from unknown values and checks that every control
@@ -144,13 +155,10 @@ One antenna and the register reset settings unless noted. "Model" figures
 come from the bit-exact reference model (`dv/model`), "RTL" figures from the
 whole receiver simulated through its ports, where every decision, result
 register and output beat was also compared with the model. Every model
-figure and the RTL frequency and sampling figures were measured on the
-current design, with the fine-timing rule that takes the last position near
-the maximum (reset energy window 56, back-off 8), the per-packet smoothing
-set choice and the overrun cut. The RTL timing figure was measured on the
-RTL with the new fine-timing rule before the smoothing set choice, the
-overrun cut and the resume-pair fix were merged, none of which enters a
-timing decision. The netlist and layout figures say which RTL they come
+figure and the RTL timing figure were measured on the current design. The
+RTL frequency and sampling figures were measured before the input stage
+switched the antenna mask by pair index, which changes nothing while the
+mask stays the same. The netlist and layout figures say which RTL they come
 from.
 
 | Figure | Target | Measured | Source | Measured by |
@@ -175,29 +183,48 @@ from.
 | FFT error against NumPy, -12 dBFS symbols, schedule 0x155 | within the schedule's bound | 1.7 LSB against 16.2 | RTL | `make test-fft` |
 | Symbol buffer stall without a drop, CP 64 and CP 128 | doc/interface.rst | 374 and 438 cycles from any start, one more drops | RTL, both builds | `make test-top-stall-small` and the `-large` stall targets |
 | Alignment overrun: a CP 64 packet at the worst accepted settings, 300 ppm, every slip holding an issue, then a 3-symbol packet | cut before an overwrite, next packet received | cut after 110 early slips with 668 data symbols delivered and the early end on the last beat, `ALIGN_OVERRUN`, counter 6 and the next packet identical to the model | RTL | `make test-top-overrun-full-small` |
-| Line and branch coverage and cover points | 90%, 90%, every point hit or waived | 97.9% and 94.4%, 36 tests under Verilator; cover points 60 of 69 hit, 9 waived | RTL | `make ci` (`coverage-rtl` and `coverage-points`) |
-| Synthesis, slow corner, 575 MHz, small build, current RTL | no negative slack | 612,334 cells, 99,906 um2; every endpoint meets, worst unit the channel estimator at +24.2 ps | netlist | `make synth SYNTH_BUILDS=small` |
-| Synthesis, slow corner, 575 MHz, large build, RTL before this round's changes | no negative slack | 1,742,330 cells, 279,463 um2; worst slack +32.8 ps (equalizer), every unit met; not rerun | netlist | `make synth SYNTH_BUILDS=large` |
-| Layout of the small build, slow (WC) and fast (BC) corners, RTL before the smoothing set choice, the overrun cut and the timing rule | every net routed, no DRC violation, no negative setup or hold slack | die 429.63 x 429.63 um, 613,117 cells and 22 macros, 96,419 um2, 53%; 0 DRC violations; extracted WC setup +90.5, hold +44.6, recovery +90.5, removal +438.4 ps; BC setup +580.9, hold +10.2, recovery +718.4, removal +196.8 ps | layout | `make pnr` |
-| Units of the large build laid out alone and their synthesized and routed netlists proved equal to their RTL (RTL before the smoothing set choice, the overrun cut and the timing rule) | every net routed, no DRC violation, no negative slack, both proofs | 11 of 14 units pass: input, out_buffer, framer, align_buffer, rx_ctrl, bin_store, derotate, regs, pilot_track, fft (one module for all four), equalize, each 0 DRC with positive extracted slack at both corners and both proofs; chest misses WC hold by 8.1 ps (port to RAM pin), proofs pass; timing and detect not run; glue not laid out | layout | `make pnr-units PNR_BUILD=large` |
-| Sequencer laid out alone, both netlists proved equal to its RTL | proved, layout met | both proved, 0 DRC, WC/BC hold +34.7/+23.8 ps | netlist | `make equiv-rx_ctrl` |
-| Synthesized small netlist, single packet test (RTL before this round's changes) | every beat identical to the model | 576 of 576 beats identical, results and strobes match | netlist | `make gate-test` |
-| Synthesized small netlist started from unknown values | every control output known and idle after reset | 0 unknown and 0 active samples through 16 reset cycles and 64 idle cycles | netlist | `make gate-reset` |
-| `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 15.1 minutes on this 8-core machine, 90.7 minutes of CPU (coverage-rtl 26.3, test-ci 24.7, formal 24.0, mutants 10.2, lint 5.3, elab 0.3); 754 checks passed, 0 failed, 1 known | CI | `make ci` |
+| Random packet sequences with settings committed between packets | every beat, strobe, counter and result register identical to the model | 276 one-antenna seeds (1,031 packets, 673,728 beats) and 17 four-antenna seeds (63 packets, 42,432 beats) identical; seed `long-small-7-3` found a trigger and its false trigger in one pair, now fixed in the sequencer and kept as a named case (`make test-top-random-cases-small`); seeds `long-small-7-4` to `-8` of that run have not run | RTL | `make test-top-random-full-verilator`, part of `make test-top-random-full` |
+| Line and branch coverage and cover points | 90%, 90%, every point hit or waived | 98.1% and 94.9%, 37 tests under Verilator; cover points 67 of 69 hit, 2 waived | RTL | `make ci` (`coverage-rtl` and `coverage-points`) |
+| Synthesis, slow corner, 575 MHz, small build, current RTL | no negative slack | 609,688 cells, 99,694.9 um2; every endpoint meets, worst unit the pilot tracker at +48.7 ps | netlist | `make synth SYNTH_BUILDS=small` |
+| Synthesis, slow corner, 575 MHz, large build, current RTL | no negative slack | 1,823,724 cells, 291,886.1 um2; every endpoint meets, worst unit the equalizer at +38.6 ps | netlist | `make synth SYNTH_BUILDS=large` |
+| Layout of the small build, slow (WC) and fast (BC) corners, current RTL | every net routed, no DRC violation, no negative setup or hold slack | die 450.42 x 450.42 um, 663,878 cells and 22 macros, 105,275 um2, 53%; 0 DRC violations, 0 nets without wires; extracted WC setup +116.5, hold +23.5, recovery +116.5, removal +484.8 ps; BC setup +553.7, hold +10.3, recovery +781.3, removal +209.7 ps | layout | `make pnr` |
+| Small build's synthesized and routed netlists proved equal to its RTL, whole, current RTL | both proved | both equivalent, 301 s and 302 s, 22 macros compared at their pins (about 11 GB of memory) | layout | `make equiv-top` |
+| Units of the small build laid out alone, both netlists proved | as for the large build | 14 of 15 units pass (0 DRC, no negative slack, both proofs), lowest BC hold +11.5 ps (estimator); fine timing was not laid out alone (known issues) | layout | `make pnr-units PNR_BUILD=small` |
+| Units of the large build laid out alone on the current RTL, from one `syn/config.mk` and SDC, both netlists of each proved equal to its RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, both proofs | 15 of 15 units pass, each 0 DRC with both proofs equivalent; worst WC hold +20.0 ps (framer), worst BC hold +9.1 ps (estimator); per unit below | layout | `make pnr-units PNR_BUILD=large` |
+| Synthesized small netlist, single packet test, current RTL | every beat identical to the model | 576 of 576 beats identical, results and strobes match | netlist | `make gate-test` |
+| Synthesized small netlist started from unknown values, current RTL | every control output known and idle after reset | 0 unknown and 0 active samples through 16 reset cycles and 64 idle cycles | netlist | `make gate-reset` |
+| `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 23.0 minutes and 114.7 minutes of CPU on this 8-core machine while a layout, a gate-level simulation and a proof ran beside it (test-ci 32.2, formal 35.5, coverage-rtl 28.5, mutants 11.8, lint 6.4, elab 0.3); the last run on a quieter machine took 15.1 minutes and 90.7 minutes of CPU before about 5 minutes of CPU of new tests; 777 checks passed, 0 failed, 0 known | CI | `make ci` |
+
+Units of the large build laid out alone (`make equiv-<unit> PNR_BUILD=large`,
+run through `make pnr-units PNR_BUILD=large`). Slack in ps as the layout
+report prints it, extracted, after routing. Every unit has 0 DRC violations
+and both its synthesized and its routed netlist proved equivalent. The
+framer's core is sized for its pins (utilisation 3%). One FFT module stands
+for all four.
+
+| Unit | Cells after layout | Die (um) | WC setup / hold | BC setup / hold | WC recovery / removal | BC recovery / removal |
+| --- | --- | --- | --- | --- | --- | --- |
+| cut_end | 242 | 16.55 | 738.2 / 36.8 | 868.5 / 17.6 | 1272.0 / 36.8 | 1312.2 / 30.6 |
+| out_buffer (6 RAMs) | 1,375 | 99.31 | 571.9 / 45.9 | 922.1 / 13.6 | 1090.5 / 73.2 | 1229.2 / 48.5 |
+| align_buffer (32 RAMs) | 3,173 | 217.40 | 614.5 / 29.7 | 916.8 / 21.6 | 1136.9 / 185.5 | 1252.8 / 95.6 |
+| input | 2,019 | 34.64 | 736.7 / 31.4 | 1030.7 / 14.7 | 1177.3 / 67.4 | 1268.6 / 44.4 |
+| framer | 3,236 | 115.70 | 374.7 / 20.0 | 836.7 / 14.9 | 1118.6 / 94.8 | 1239.3 / 49.2 |
+| bin_store (16 RAMs) | 19,079 | 200.71 | 813.5 / 32.4 | 970.0 / 11.6 | 1050.7 / 105.9 | 1198.3 / 65.5 |
+| rx_ctrl | 39,630 | 134.46 | 255.4 / 42.1 | 735.5 / 21.6 | 429.5 / 132.7 | 909.2 / 60.3 |
+| derotate | 37,930 | 156.90 | 330.9 / 50.5 | 1011.3 / 12.7 | 805.7 / 180.5 | 1091.7 / 88.7 |
+| regs | 64,859 | 195.03 | 230.7 / 43.8 | 629.9 / 17.6 | 371.9 / 169.6 | 879.5 / 80.2 |
+| pilot_track | 61,259 | 206.10 | 260.5 / 30.9 | 852.9 / 13.1 | 960.9 / 191.6 | 1175.3 / 89.2 |
+| fft (2 RAMs) | 80,651 | 235.00 | 304.4 / 39.4 | 986.1 / 12.4 | 830.2 / 236.1 | 1095.1 / 108.6 |
+| equalize | 88,554 | 241.53 | 271.8 / 45.4 | 893.5 / 10.4 | 1043.6 / 205.2 | 1213.7 / 101.0 |
+| chest (8 RAMs) | 309,047 | 453.51 | 197.0 / 29.7 | 645.0 / 9.1 | 554.4 / 290.9 | 974.7 / 135.4 |
+| detect | 302,741 | 474.48 | 225.6 / 20.7 | 703.8 / 12.4 | 225.6 / 352.7 | 826.5 / 169.2 |
+| timing | 771,934 | 739.34 | 224.3 / 27.0 | 608.1 / 12.7 | 334.4 / 551.6 | 885.1 / 235.6 |
 
 ## Known issues
 
 Each line names the test or target that shows it. Test cases that fail are
 also in `dv/known_failures.txt`.
 
-- `test-top-mask-large` (`antenna_mask_change_back_to_back`) fails: for the
-  second of two back-to-back packets (antennas 1 and 2, with antenna 0 dead
-  and 3 stuck) the RTL's LS2 search returns theta2 5299 where the model's
-  returns 5300 under the near-maximum rule, so the LS2 window, the residual
-  correction and every beat of that packet differ slightly. The test passed
-  before the rule changed. Whether the RTL or the model departs from the
-  rule is not yet decided. The 200 timing packets through the receiver and
-  every other top-level test agree with the model.
 - The proof that the committed set's smoothing taps change only after an
   accepted commit (`taps_change_on_commit`) was still undecided after 25
   minutes with three window sets, so it runs in `make formal-open` outside
@@ -230,6 +257,15 @@ also in `dv/known_failures.txt`.
   the tone's trigger, and the window returns every 1,184 samples while the
   tone lasts (`make test-top-tone-small`). The reset fall timeout of 1,152
   samples bounds this.
+- With `PLATEAU_HOLD` or the accumulation length below 2, a false trigger
+  can be followed by a new trigger in the same sample pair. The sequencer
+  then ignores that trigger in acquisition (its assertion fires) and the
+  release of the abandoned trigger does not reach the port, because the top
+  passes the detector's release only in cycles without a freeze. No test
+  runs these settings; the reset values (32 and 512) and every tested
+  setting lie above 1, where the detector's section shows the case cannot
+  occur. The opposite order, a trigger and its own false trigger in one
+  pair, is handled (`make test-framer`, `make test-top-random-cases-small`).
 - A trigger late in the short section ends in a sync failure with reason
   `LATE` (`make test-top-late-trigger-small`), so such a packet is lost
   instead of received with its first LS1 samples on the previous increment.
@@ -241,14 +277,9 @@ also in `dv/known_failures.txt`.
   packet's decision as the framer does (`make test-model`), but no top-level
   test reaches that case; with real packets the later decision comes about
   80 cycles or more after the last window issue.
-- The top-level harness does not record a beat taken in the cycle that
-  starts a new stimulus run. The long capacity and overrun tests play their
-  stimulus as one run for this reason; a test of several runs could miss
-  such a beat.
-- Seven cover points are waived because no top-level test reaches them, and
-  the two overrun points because only the long test outside CI does
-  (`dv/top/cover_waivers.txt`, each with its reason). CORRECTIONS_ONE and
-  MASK_ONE are reached by no test at all.
+- The cover points `STATUS_ALIGN_OVERRUN` and `COUNT_ALIGN_OVERRUN` are
+  waived because only the long overrun test outside CI reaches them
+  (`dv/top/cover_waivers.txt`).
 - CI takes the results of the one-antenna top-level tests and five unit
   tests from their Verilator runs, which also give the coverage, so the
   simulator runs them only in `make test`. CI leaves out the Verilator
@@ -261,25 +292,37 @@ also in `dv/known_failures.txt`.
   disable, reset, stall, gap and slip tests run in `make
   test-top-large-repeats` outside CI, and the four-antenna top does not run
   under Verilator because its model takes over 2,000 s of CPU to build.
-- `make ci` has not been run on a 2-core machine. Its 91 minutes of CPU
-  on 8 cores suggest about 50 minutes there if the steps keep both cores
-  busy, an estimate and not a measurement.
-- The layout, the unit layouts, the gate-level runs and the large build's
-  synthesis come from the RTL before the smoothing set choice, the overrun
-  cut and the fine-timing rule; `make synth SYNTH_BUILDS=small` is the only
-  netlist figure of the current RTL, whose layout estimate meets the clock
-  with 0 ps to spare.
-- The small build's fast-corner hold margin is 10.2 ps, and the APB read
-  data leaves the block through a combinational multiplexer, the worst setup
-  path before repair (`make pnr`). Each layout figure comes from one run.
-- In the large build, the channel estimator laid out alone misses slow-corner
-  hold by 8.1 ps on a path from an input port to a RAM pin, and fine timing,
-  the detector and the top-level glue between units have not been laid out
-  (`make pnr-units PNR_BUILD=large`). The glue has no module of its own, and
-  laying it out alone needs abstracts of every unit. The estimator's two
-  proofs passed in a run that a second, overlapping run may have disturbed,
-  so `make equiv-chest PNR_BUILD=large` should be rerun alone.
-- The GDS is not merged or checked by KLayout.
+- `make ci` has not been run on a 2-core machine. Its 115 minutes of CPU,
+  measured on a loaded 8-core machine, suggest about an hour there if the
+  steps keep both cores busy, an estimate and not a measurement. That CPU
+  figure is close to the 120-minute budget; on the quieter machine of the
+  run before it was 91 minutes.
+- The small build's fast-corner hold margin is +10.3 ps (+6.4 ps in the
+  run before the last sequencer fix, at a RAM write-data pin of the
+  alignment buffer, `make pnr`), and each layout figure comes from one run.
+  A larger hold repair margin would widen it, but every unit layout would
+  have to be rerun with it.
+- The small build's fine-timing unit was not laid out alone, because the
+  disk filled during its run and there was no time to repeat it
+  (`make pnr-units PNR_BUILD=small`). It is inside the whole small build's
+  layout and both whole-build proofs. The small units laid out alone before
+  the last sequencer fix keep those figures; only the sequencer changed and
+  was laid out again.
+- A whole-build proof needs about 12 GB of memory; two earlier tries on a
+  loaded machine were stopped by the kernel's memory limit and gave no
+  answer.
+- The top-level glue between the units of the large build is not laid out.
+  It is 67 cells, 11 of them registers (`make synth-glue PNR_BUILD=large`),
+  its paths start and end in units whose own layouts time them through their
+  port delays, and laying it out alone would need an abstract of every unit.
+- The fine-timing unit's two proofs were rerun with the proof script on the
+  netlists of its layout after the kernel's memory limit stopped the first
+  try inside `make pnr-units`; a clean `make equiv-timing PNR_BUILD=large`
+  needs about 10 GB of memory and was not rerun.
+- `make pnr` merges the GDS (`6_final.gds`) from the ASAP7 cell layouts, but
+  the RAM macros are empty cells in it, because the platform's RAMs have
+  abstracts only, and the flow's KLayout DRC of the merged GDS was not run
+  to its end (still loading after 16 minutes).
 - Timing closes with synthesis aiming a tenth of the period early
   (`tools/README.rst`). Synthesis margins move between runs by up to about
   100 ps in units that did not change.
@@ -288,7 +331,8 @@ also in `dv/known_failures.txt`.
 - Mutant rows 10 and 26 are waived as equivalent with their reasons; rows 14
   and 30 are proved equivalent (`dv/mutants/equivalent.csv`). Row 7's line
   was removed by an earlier smoother and row 31 was drawn in its place. The
-  new units (the cut end, the estimator's spread measure and tap pick) have
-  no drawn rows.
+  cut end, the estimator's spread measure and its tap pick have two
+  hand-picked rows each (rows 32 to 37), all killed by `test-cut-end` and
+  `test-chest`.
 - `rtl/ck_chest.sv` holds about 609 lines of logic, just past the house
   guide of about 600.
