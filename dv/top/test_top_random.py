@@ -3,7 +3,7 @@
 import os
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge
 from cocotb.utils import get_sim_time
 
 import top_packets as tp
@@ -87,27 +87,13 @@ class Session:
         dut = self.dut
         target = self.origin + event.cycle
         assert int(dut.cycle.value) < target - 2, f"testbench: {event.label} staged too late for cycle {event.cycle}"
-        while int(dut.cycle.value) < target - 1:
+        while int(dut.cycle.value) < target - 2:
             await FallingEdge(dut.clk)
-        assert int(dut.cycle.value) == target - 1, f"testbench: {event.label} missed its setup cycle"
+        assert int(dut.cycle.value) == target - 2, f"testbench: {event.label} missed its setup cycle"
 
-        # Drive the setup phase, then the access phase whose edge is the target cycle's end
-        dut.psel.value = 1
-        dut.penable.value = 0
-        dut.pwrite.value = 1
-        dut.paddr.value = REGS.REG_COMMIT
-        dut.pwdata.value = REGS.COMMIT_COMMIT
-        dut.pstrb.value = 0xF
-        await FallingEdge(dut.clk)
-        dut.penable.value = 1
-        await Timer(1, unit="ps")
-        ready = int(dut.pready.value)
-        error = int(dut.pslverr.value)
-        await RisingEdge(dut.clk)
-        await FallingEdge(dut.clk)
-        dut.psel.value = 0
-        dut.penable.value = 0
-        assert ready == 1 and error == 0, f"{event.label}: pready {ready}, pslverr {error}"
+        # Write from the next falling edge, so that the access phase ends at the target cycle's edge
+        error = await self.apb.write(REGS.REG_COMMIT, REGS.COMMIT_COMMIT)
+        assert error == 0, f"{event.label}: pslverr {error}"
         status = await self.apb.read_ok(REGS.REG_STATUS)
         assert not status & REGS.STATUS_CFG_ERR, f"{event.label}: a valid set was refused at commit"
         self.commits += 1

@@ -445,18 +445,23 @@ def plan_commits(sequence, rng):
     def detection(k):
         return rx.smp_cycle(result.packets[k].trigger) + FREEZE_LATENCY
 
+    # Place a commit in an exact cycle if its set can be staged before it
+    def exact(cycle, config, words, label):
+        nonlocal staged, ready_at
+        if ready_at + staged_cost(words, staged) + COMMIT_CYCLES + READ_MARGIN > cycle:
+            return False
+        events.append(Event(cycle=cycle, kind="exact", config=config, words=words, label=label))
+        staged = words
+        ready_at = cycle
+        return True
+
     for n, (low, high) in enumerate(commit_windows(sequence)):
         # Packet n kept the set before it, so the next set is committed in the cycle of its detection
         if meets[n] == 0:
             config = sequence.configs[n + 1] if n + 1 < len(sequence.configs) else sequence.spare
             words = setting_words(config)
-            cycle = detection(n)
-            if ready_at + staged_cost(words, staged) + COMMIT_CYCLES + READ_MARGIN > cycle:
+            if not exact(detection(n), config, words, f"set {n + 1} in the cycle of detection {n}"):
                 return None, f"no room to stage the set committed in the cycle of detection {n}"
-            events.append(Event(cycle=cycle, kind="exact", config=config, words=words,
-                                label=f"set {n + 1} in the cycle of detection {n}"))
-            staged = words
-            ready_at = cycle
             continue
         if n + 1 >= len(sequence.configs):
             break
@@ -468,13 +473,8 @@ def plan_commits(sequence, rng):
         # Commit the set of packet n + 1 one cycle ahead of its detection, unless the mask changes and
         # must be in force from the re-arm
         if meets[n + 1] == -1 and config.ant_mask == sequence.configs[n].ant_mask:
-            cycle = detection(n + 1) - 1
-            if ready_at + staged_cost(words, staged) + COMMIT_CYCLES + READ_MARGIN > cycle:
+            if not exact(detection(n + 1) - 1, config, words, f"set {n + 1} one cycle ahead of detection {n + 1}"):
                 return None, f"no room to stage set {n + 1} ahead of its detection"
-            events.append(Event(cycle=cycle, kind="exact", config=config, words=words,
-                                label=f"set {n + 1} one cycle ahead of detection {n + 1}"))
-            staged = words
-            ready_at = cycle
             continue
         opening = low
         low = max(opening, ready_at + staged_cost(words, staged) + COMMIT_CYCLES)
