@@ -219,19 +219,43 @@ newest committed beat is marked with ``m_axis_tuser`` bit 2 (early end) if it
 belongs to the packet being ended and has not yet been presented on the
 output. Otherwise the stream is left as it is and the event is reported in
 status only (``EARLY_END_LOST``). A packet whose last beat was committed is
-never marked.
+never marked. A disable ends only a packet whose first beat the symbol buffer
+has admitted. A packet with no beat there ends without a mark or a report.
 
 Gain strobes
 ------------
 
-``agc_freeze`` is strobed once when the detector triggers on a packet.
-``agc_release`` is strobed once when the acquisition that the freeze started
+The packet sequencer drives both strobes. ``agc_freeze`` is strobed when
+the detector triggers and the gain is not frozen at the port.
+``agc_release`` is strobed when the acquisition that the freeze started
 ends: after a false trigger, after a sync failure, when the last sample of a
 received packet has entered, and when the receiver is disabled after a freeze
 and before the matching release. Freeze and release alternate, starting with
-a freeze, and never fall in the same cycle. When the detector abandons a
-trigger within the pair that holds it, the release follows the freeze one
-cycle later.
+a freeze, and never fall in the same cycle, for every detector setting that
+the registers accept.
+
+The detector takes two samples a cycle, so one pair can end one acquisition
+and start another. The strobes then follow the acquisitions as below. The
+detection and false-trigger counters count every trigger and false trigger
+that the sequencer takes, whether or not a strobe shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - In one pair
+     - Strobes
+   * - A trigger and its own false trigger
+     - ``agc_freeze`` in that cycle and ``agc_release`` in the next, unless
+       the next pair holds a trigger. The gain then stays frozen for the new
+       acquisition and neither strobe is given.
+   * - A false trigger and then a new trigger
+     - None. The gain stays frozen and the sequencer follows the new
+       trigger.
+
+The freeze comes 22 cycles after the pair that holds the trigger, as does
+the release after a false trigger. The release after a sync failure, at a
+packet's end and on a disable comes one cycle after the event.
 
 Clock and reset
 ---------------
@@ -243,12 +267,26 @@ reset synchronizer of its own, so you supply one, clocked by ``clk``. The
 layout times the recovery and removal of every register against this window
 at the slow and fast corners.
 
+The data ports are timed against the clock as it reaches the block's
+registers, the reference edge of logic on the same balanced tree, and not
+against the ``clk`` port. Every data input and output has 350 ps of
+maximum and 50 ps of minimum external delay against that edge. Drive
+strength, input transition and output load were not modelled. If you balance
+the chip's tree to the ``clk`` port instead, the block's insertion delay adds
+to the hold requirement of every input. Only ``rst_n`` is timed against the
+``clk`` port itself, in the window above, so its window does not move with
+the block's tree.
+
 While ``rst_n`` is low, ``m_axis_tvalid``, ``agc_freeze``, ``agc_release``,
 ``irq`` and ``pready`` are low, and the input is ignored. Reset clears every
 register to its reset value, every counter and every table, and returns all
 units to idle. The first APB access can start in the first cycle after
 ``rst_n`` rises, and samples are taken from that cycle on when the receiver is
 enabled. A receiver leaves reset disabled.
+
+A reset ends a freeze without ``agc_release`` and an open packet without a
+mark, so reset the gain control and the stream sink with the receiver, or
+treat ``rst_n`` low as a release and as the end of the packet.
 
 Registers
 ---------
@@ -276,7 +314,8 @@ the committed set, which the receiver copies into the packet's context at the
 next detection. An invalid set is refused, the sticky ``CFG_ERR`` status bit
 is set and the previous committed set stays in force. A write during a packet
 therefore never changes that packet, and the settings of one packet always
-come from one commit. The checks are listed with the registers.
+come from one commit. The checks are listed with the registers. After reset
+the committed set holds the reset values of the staged registers.
 
 The detector's settings are used live.
 
@@ -285,11 +324,30 @@ Enable
 
 Setting ``ENABLE`` starts the search for packets. Enable is refused (the bit
 stays clear and ``CFG_ERR`` is set) when the tables are invalid: a pilot
-outside the used band, on DC, or two pilots on one bin. Clearing ``ENABLE``
-stops the receiver at once: acquisition ends (with ``agc_release`` if the
-gain was frozen), uncommitted output is discarded under the early-end rule,
-and every unit returns to idle. Beats already committed in the symbol buffer
-are still delivered.
+outside the used band, on DC, or two pilots on one bin. A write to ``CTRL``
+acts from the pair presented in the cycle after its access phase. The
+detector searches from the pair after that one.
+
+Clearing ``ENABLE`` stops the receiver at once: acquisition ends (with
+``agc_release`` if the gain was frozen), uncommitted output is discarded
+under the early-end rule, and every unit returns to idle. Beats already
+committed in the symbol buffer are still delivered. Let the access phase of
+the write that clears ``ENABLE`` be in cycle ``w``. The detector's events of
+the pairs presented in cycles ``w - 20`` to ``w`` are lost. Its events in
+cycle ``w + 1`` are not counted, and a trigger in that cycle is strobed and
+released in the next.
+
+The windows already issued still pass the FFT, the estimator, the tracker
+and the equalizer, which takes at most about 870 cycles. The receiver
+therefore drains for 1,024 cycles. In cycles ``w + 1`` to ``w + 1024``,
+whatever ``ENABLE`` holds, it does not search, the symbol buffer admits no
+beat, no NCO correction or slip is applied, and no result register or status
+bit takes anything from those units. ``STATE`` reads idle. When you set
+``ENABLE`` again with a write whose access phase is in cycle ``w'``, the
+detector searches from the pair presented in cycle ``max(w' + 2, w + 1026)``
+and the symbol buffer admits beats from cycle ``max(w' + 1, w + 1025)``.
+Every write that clears a set ``ENABLE`` starts a new drain. Reset ends a
+drain.
 
 Errors
 ------
@@ -326,7 +384,7 @@ Errors
      - saturation counter of the antenna
    * - Enable cleared mid-packet
      - stop at once, discard uncommitted output, early end under the rule
-       above
+       above, drain for 1,024 cycles
      - receiver returns to idle
    * - Invalid staged set at commit, or invalid tables at enable
      - refused, previous state kept
@@ -354,8 +412,9 @@ Requests that meet
      - The bit stays set.
    * - A counter clear and an event of that counter
      - The counter reads 1 afterwards.
-   * - Clearing ``ENABLE`` and a detection
-     - The detection is ignored and the receiver goes idle.
+   * - A detection and the first cycle in which ``ENABLE`` reads clear
+     - The detection is not counted. ``agc_freeze`` is strobed and
+       ``agc_release`` follows in the next cycle, and the receiver goes idle.
    * - Two NCO corrections (channel estimator and pilot tracker)
      - Each lands six windows after the window it was measured on. Two that
        land at the same window start change the increment once, by their

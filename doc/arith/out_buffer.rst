@@ -165,29 +165,32 @@ L is the equalizer's latency from its symbol grid to the pass, and
 0 <= a(0) < a(1) < ... < a(191) <= 200 give the beat positions inside the
 equalizer's pass of 201 cycles. Symbols may be further apart than T, which
 only helps. After a period in which it accepted every beat, the stream may
-hold ``m_axis_tready`` low for D cycles, starting at any cycle, and accept
-every cycle afterwards. No packet is dropped if
+hold ``m_axis_tready`` low for D cycles, starting in the cycle in which
+symbol k becomes visible, and accept every cycle afterwards. No packet is
+dropped if
 
    D <= 2T - 2 - (a(191) - a(2))
 
-The worst case starts the stall in the cycle in which symbol k becomes
-visible. The queue takes two beats of it, 190 stay in the ring, symbol k+1
-adds 192, and symbol k+2 finds two free words. Its beat j (j >= 2) needs
-j - 1 fetches to have freed words before it arrives, and fetching resumes in
-the first cycle of ``m_axis_tready``. The latency L appears on both sides
-and cancels.
+The queue takes two beats of symbol k, 190 stay in the ring, symbol k+1 adds
+192, and symbol k+2 finds two free words. Its beat j (j >= 2) needs j - 1
+fetches to have freed words before it arrives, and fetching resumes in the
+first cycle of ``m_axis_tready``. The latency L appears on both sides and
+cancels. A stall that starts in any other cycle must be two cycles shorter,
+which gives the bound for a stall from any start in the interface
+specification, section Output stall bound.
 
 Because a(191) - a(2) is at most 198 for any pilot table, the buffer absorbs
-at least the following stalls. With a pilot table that puts all nine empty
-cycles of the pass between beat 2 and beat 191, these are also the exact
-limits, and one cycle more drops the packet.
+at least the following stalls from the cycle in which a symbol becomes
+visible. With a pilot table that puts all nine empty cycles of the pass
+between beat 2 and beat 191, these are also the exact limits, and one cycle
+more drops the packet.
 
 .. list-table::
    :header-rows: 1
 
    * - CP
      - T (cycles)
-     - Longest stall without a drop
+     - Longest stall from a symbol becoming visible
    * - 64
      - 288
      - 376 cycles
