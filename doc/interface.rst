@@ -253,7 +253,7 @@ that the sequencer takes, whether or not a strobe shows it.
      - None. The gain stays frozen and the sequencer follows the new
        trigger.
 
-The freeze comes 22 cycles after the pair that holds the trigger, as does
+The freeze comes 24 cycles after the pair that holds the trigger, as does
 the release after a false trigger. The release after a sync failure, at a
 packet's end and on a disable comes one cycle after the event.
 
@@ -325,15 +325,16 @@ Enable
 Setting ``ENABLE`` starts the search for packets. Enable is refused (the bit
 stays clear and ``CFG_ERR`` is set) when the tables are invalid: a pilot
 outside the used band, on DC, or two pilots on one bin. A write to ``CTRL``
-acts from the pair presented in the cycle after its access phase. The
-detector searches from the pair after that one.
+acts from the pair presented in the cycle after its access phase, which is
+the first pair that the detector searches when you set ``ENABLE``.
 
 Clearing ``ENABLE`` stops the receiver at once: acquisition ends (with
 ``agc_release`` if the gain was frozen), uncommitted output is discarded
 under the early-end rule, and every unit returns to idle. Beats already
 committed in the symbol buffer are still delivered. Let the access phase of
-the write that clears ``ENABLE`` be in cycle ``w``. The detector's events of
-the pairs presented in cycles ``w - 20`` to ``w`` are lost. Its events in
+the write that clears ``ENABLE`` be in cycle ``w``. The detector's events
+come 24 cycles after their pair is presented, so the events of the pairs
+presented in cycles ``w - 22`` to ``w`` are lost. Its events in
 cycle ``w + 1`` are not counted, and a trigger in that cycle is strobed and
 released in the next.
 
@@ -344,8 +345,9 @@ whatever ``ENABLE`` holds, it does not search, the symbol buffer admits no
 beat, no NCO correction or slip is applied, and no result register or status
 bit takes anything from those units. ``STATE`` reads idle. When you set
 ``ENABLE`` again with a write whose access phase is in cycle ``w'``, the
-detector searches from the pair presented in cycle ``max(w' + 2, w + 1026)``
-and the symbol buffer admits beats from cycle ``max(w' + 1, w + 1025)``.
+detector searches from the first pair presented in or after cycle
+``max(w' + 1, w + 1024)``, and the symbol buffer admits beats from cycle
+``max(w' + 1, w + 1025)``.
 Every write that clears a set ``ENABLE`` starts a new drain. Reset ends a
 drain.
 
