@@ -11,7 +11,11 @@ third table keeps what that review found. The per-packet choice of the
 smoothing window set, the alignment buffer's overrun cut and the fine-timing
 rule that takes the last position near the maximum were reviewed from their
 specification text before their RTL, and the fourth table keeps those
-findings. Each row gives the failing case, its severity,
+findings. The fifth table keeps faults that were found at the released
+receiver's ports with input that the specification allows, around a disable
+and at short plateau holds, and the rules that replaced the faulty ones
+(the drain after a disable and the sequencer's ownership of both gain
+strobes). Each row gives the failing case, its severity,
 the fix now in the design (or the reason for none) and the test or run that
 covers it. A covering entry that reads "planned" names a test that does not
 exist yet; the README's known-issues list carries it.
@@ -428,3 +432,70 @@ Fourth review
        the window's maximum, and the reset energy window and back-off are 56
        and 8.
      - ``test-timing``, ``make measure-timing``, ``make measure-top-timing``
+
+Faults at the ports
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - ``CTRL`` is cleared 14 cycles after the pair that completes a
+       trigger. The detector's freeze of that pair leaves 10 cycles after the
+       disable, the top passes it to the port, and no release ever follows.
+     - high
+     - The detector empties every stage in a cycle in which ``arm`` is low
+       and emits nothing while it is low. The sequencer drives both gain
+       strobes.
+     - ``test-detect`` (``arm`` dropped across the latency),
+       ``test-top-enable-small`` ``disable_after_trigger_freeze`` and the
+       trigger sweep
+   * - 2
+     - ``CTRL`` is cleared and set again within the detector's latency. A
+       stale trigger or plateau fall reaches the sequencer and fine timing
+       after the enable, the sequencer stays in acquisition, and the next
+       packet's trigger finds it outside search.
+     - high
+     - As row 1, and the drain of 1,024 cycles keeps the sequencer idle
+       until the detector is empty.
+     - ``test-top-enable-small`` ``reenable_stale_trigger``,
+       ``reenable_stale_fall`` and the fall and decision sweep
+   * - 3
+     - A disable with a data window in flight and a quick enable. The
+       units below the framer finish the window, the symbol buffer is
+       enabled again when its beats arrive, and the aborted packet's symbol
+       opens a packet that never ends, into which the next packet is merged.
+     - high
+     - The receiver drains for 1,024 cycles after a disable. In that time
+       the symbol buffer and the cut-end unit take no beat, no result or
+       status bit takes an event of those units, and the derotator drops the
+       aborted packets' pending correction and slip at the abort.
+     - ``test-top-enable-small`` ``reenable_aborted_symbol`` and the window
+       sweep, ``test-derotate`` abort cases, the top's assertion that
+       nothing of an earlier window follows a drain
+   * - 4
+     - ``PLATEAU_HOLD`` 2. A trigger abandoned in its own pair and a new
+       trigger in the next pair give ``agc_freeze`` and ``agc_release`` in
+       the same cycle.
+     - medium
+     - The sequencer keeps the gain level at the port and strobes only its
+       changes, so an owed release and the next freeze cancel.
+     - ``test-framer``, ``test-top-strobes-small``
+       ``hold2_abandon_then_trigger``
+   * - 5
+     - ``PLATEAU_HOLD`` 1. A false trigger and a new trigger in one pair:
+       the sequencer returned to search and ignored the new trigger, the
+       detector acquired it, and the receiver stopped detecting until
+       ``ENABLE`` was cleared.
+     - high
+     - The sequencer stays in acquisition, counts both and follows the new
+       trigger, with no strobe.
+     - ``test-framer``, ``test-top-strobes-small``
+       ``hold1_false_then_trigger``, ``hold1_packets_keep_detecting`` and
+       ``strobes_every_short_setting``
