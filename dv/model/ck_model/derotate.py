@@ -122,6 +122,7 @@ class Cycle:
     slip_pkt: int = 0
     slip_late: bool = False
     slip_win: int = 0
+    seq_abort: bool = False
 
 
 @dataclass
@@ -197,7 +198,8 @@ def control(cycles, contexts):
             if not cur.corr_valid[port]:
                 continue
             land = landing_window(cur.corr_win[port]) % WIN_MOD
-            if running and cur.corr_pkt[port] == grid.pkt and not acq_near and land < grid.last:
+            if (running and cur.corr_pkt[port] == grid.pkt and not acq_near and not cur.seq_abort
+                    and land < grid.last):
                 if pending and pending[0][2] != land:
                     raise ContractError(f"cycle {p}: corrections for windows {pending[0][2]} and {land} pending")
                 if grid.state == TRACK and land < grid.k:
@@ -207,7 +209,7 @@ def control(cycles, contexts):
 
         # Take the slip of this cycle
         slip_take = (cur.slip_valid and running and cur.slip_pkt == grid.pkt and not cur.plan_valid
-                     and not acq_near)
+                     and not acq_near and not cur.seq_abort)
         if slip_take:
             if slip_wait is not None or cur.slip_win < grid.k:
                 raise ContractError(f"cycle {p}: slip for window {cur.slip_win}, grid at {grid.k}")
@@ -220,7 +222,7 @@ def control(cycles, contexts):
         hit = False
         if grid.state == TRACK:
             step = in_pair
-            if in_pair and pending and pending[0][2] == grid.k:
+            if in_pair and pending and pending[0][2] == grid.k and not cur.seq_abort:
                 if any(c > p - SETTLE for c, _, _ in pending):
                     raise ContractError(f"cycle {p}: window {grid.k} starts before its correction settled")
                 hit = True
@@ -273,6 +275,11 @@ def control(cycles, contexts):
             if p >= ACQ_LATENCY and cycles[p - ACQ_LATENCY].smp_valid:
                 assert origin == acquisition_origin(2 * cycles[p - ACQ_LATENCY].pidx) % PIDX_MOD
             armed = (origin, cur.acq_incr % MOD32)
+        elif cur.seq_abort:
+            # Drop the packet's corrections and slips but keep the increment and a held acquisition
+            grid.state = IDLE
+            pending = []
+            slip_wait = None
         elif cur.plan_valid:
             cp_long, num_data = contexts[cur.plan_pkt]
             grid = Grid(state=CATCH, pkt=cur.plan_pkt, bound=cur.plan_start % SIDX_MOD, k=0,

@@ -121,3 +121,37 @@ def test_correction_that_has_not_settled_breaks_the_contract():
     correct(cycles[at], 0, 9, landing)
     with pytest.raises(derotate.ContractError):
         derotate.control(cycles, [(0, 8), (0, 8)])
+
+
+def test_abort_drops_corrections_and_slips_but_keeps_the_increment():
+    cycles = stream(4200)
+    acquire(cycles, 60, 3_000_000)
+    plan(cycles, 600, 401)
+    correct(cycles[640], 0, 1000, 6)
+    cycles[650].slip_valid = True
+    cycles[650].slip_win = 7
+    cycles[700].seq_abort = True
+    correct(cycles[701], 0, 2000, 8)
+    cycles[702].slip_valid = True
+    cycles[702].slip_win = 8
+    result = derotate.control(cycles, [(0, 8), (0, 8)])
+    print(f"accepted {result.accepted}, slips {result.slips}, applied {result.applied}")
+    assert result.accepted == [(640, 0, 6)]
+    assert result.slips == [(650, 7, False)]
+    assert result.applied == []
+    assert all(pair.inc == (3_000_000, 3_000_000) and pair.ver == (0, 0)
+               for pair in result.pairs if pair.pidx >= result.segments[-1].origin)
+
+
+def test_plan_after_an_abort_runs_a_fresh_grid():
+    cycles = stream(4200)
+    acquire(cycles, 60, 3_000_000)
+    plan(cycles, 600, 401)
+    correct(cycles[640], 0, 1000, 6)
+    cycles[700].seq_abort = True
+    acquire(cycles, 900, -5_000)
+    plan(cycles, 1500, 1801)
+    correct(cycles[1520], 1, 7, 6)
+    result = derotate.control(cycles, [(0, 8), (0, 8)])
+    print(f"accepted {result.accepted}, applied {result.applied}")
+    assert result.applied == [(derotate.boundary(1801, 6, 576), (-5_000 - 7) % MOD32, 1)]
