@@ -23,6 +23,7 @@ module ck_derotate_control
     input  logic                                   slip_pkt,
     input  logic                                   slip_late,
     input  logic          [SYM_CNT_W:0]            slip_win,
+    input  logic                                   seq_abort,
     output logic                                   step_first,
     output logic                                   step_hit,
     output logic                                   step_odd,
@@ -66,6 +67,7 @@ module ck_derotate_control
   logic slip_late_q;
   logic [GRID_W-1:0] slip_win_q;
   logic [GRID_W-1:0] slip_before_q;
+  logic abort_q;
 
   // Acquisition origin
   logic [ACQ_LATENCY:0] smp_hist_q;
@@ -141,18 +143,20 @@ module ck_derotate_control
   logic [NCO_W-1:0] step_b_q;
   logic [1:0][VER_W-1:0] step_ver_q;
 
-  // Register the acquisition, plan and corrections
+  // Register the acquisition, plan, corrections and abort
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acq_q <= 1'b0;
       plan_q <= 1'b0;
       corr_valid_q <= '0;
       slip_q <= 1'b0;
+      abort_q <= 1'b0;
     end else begin
       acq_q <= acq_valid;
       plan_q <= plan_valid;
       corr_valid_q <= corr_valid;
       slip_q <= slip_valid;
+      abort_q <= seq_abort;
     end
   end
 
@@ -216,7 +220,7 @@ module ck_derotate_control
   // Accept corrections of the running packet
   for (genvar i = 0; i < 2; i++) begin : g_accept
     assign accept[i] = corr_valid_q[i] && grid_q != GRID_IDLE && corr_q[i].pkt == grid_pkt_q &&
-        !acq_q && land_inside_q[i];
+        !acq_q && !abort_q && land_inside_q[i];
   end
 
   assign accept_land = accept[0] ? corr_land_q[0] : corr_land_q[1];
@@ -268,12 +272,13 @@ module ck_derotate_control
   assign bound_behind = bound_gap[SIDX_W-1];
   assign in_pair = in_valid && in_pidx == bound_q[SIDX_W-1:1];
   assign ready = pend_valid_q && pend_age_q >= AGE_W'(SETTLE_CYCLES) && !sum_valid_q;
-  assign hit = grid_q == GRID_TRACK && in_pair && ready && bound_k_q == pend_win_q;
+  assign hit = grid_q == GRID_TRACK && in_pair && ready && bound_k_q == pend_win_q && !abort_q;
   assign hit_odd = bound_q[0];
   assign step_bound = grid_q == GRID_TRACK ? in_pair : grid_q == GRID_CATCH && bound_behind;
 
   // Take the framer's slips of the running packet
-  assign slip_take = slip_q && grid_q != GRID_IDLE && slip_pkt_q == grid_pkt_q && !acq_q && !plan_q;
+  assign slip_take = slip_q && grid_q != GRID_IDLE && slip_pkt_q == grid_pkt_q && !acq_q && !abort_q
+      && !plan_q;
   assign slip_now = slip_take && slip_win_q == bound_k_q && !step_bound;
   assign slip_due = slip_take && slip_before_q == bound_k_q ||
       slip_pend_q && slip_pend_before_q == bound_k_q;
@@ -297,7 +302,7 @@ module ck_derotate_control
       if (in_valid) begin
         next_sidx_q <= {in_pidx + 1'b1, 1'b0};
       end
-      if (acq_q) begin
+      if (acq_q || abort_q) begin
         grid_q <= GRID_IDLE;
         slip_pend_q <= 1'b0;
       end else if (plan_q) begin
@@ -413,6 +418,14 @@ module ck_derotate_control
           pend_age_q <= pend_age_q + 1'b1;
         end
       end
+
+      // Drop the pending correction at an abort
+      // The increment, version and a held acquisition stay as they are, so that only the next
+      // origin restarts the phase.
+      if (abort_q) begin
+        pend_valid_q <= 1'b0;
+        pend_age_q   <= '0;
+      end
     end
   end
 
@@ -523,6 +536,32 @@ module ck_derotate_control
   endproperty
   assert property (p_context_stable)
   else $error("ck_derotate_control: context of the running packet changed");
+
+  // Remember an abort until the next plan
+  logic aborted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted_q <= 1'b0;
+    end else if (abort_q) begin
+      aborted_q <= 1'b1;
+    end else if (plan_q) begin
+      aborted_q <= 1'b0;
+    end
+  end
+
+  property p_abort_drops_all;
+    @(posedge clk) disable iff (!rst_n) abort_q || aborted_q |-> !(|accept) && !slip_take && !hit;
+  endproperty
+  assert property (p_abort_drops_all)
+  else $error("ck_derotate_control: correction or slip taken after an abort");
+
+  property p_abort_leaves_nothing;
+    @(posedge clk) disable iff (!rst_n)
+      aborted_q |-> grid_q == GRID_IDLE && !pend_valid_q && !sum_valid_q && !slip_pend_q;
+  endproperty
+  assert property (p_abort_leaves_nothing)
+  else $error("ck_derotate_control: correction, slip or grid left running after an abort");
 `endif
 
 endmodule
