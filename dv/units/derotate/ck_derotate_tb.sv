@@ -6,7 +6,7 @@ module ck_derotate_tb;
   localparam ck_cfg_t CFG = CK_CFG_BUILD;
   localparam int unsigned NUM_ANT = CFG.num_ant;
   localparam int unsigned PAIR_W = $bits(ck_sample_pair_t);
-  localparam int unsigned DATA_AT = 194;
+  localparam int unsigned DATA_AT = 195;
   localparam int unsigned IN_W = DATA_AT + NUM_ANT * PAIR_W;
   localparam int unsigned OUT_W = 4 + 2 * PIDX_W + NUM_ANT * PAIR_W + 2 * VER_W;
 
@@ -33,6 +33,7 @@ module ck_derotate_tb;
   logic slip_pkt;
   logic slip_late;
   logic [SYM_CNT_W:0] slip_win;
+  logic seq_abort;
   logic rot_valid;
   logic [PIDX_W-1:0] rot_pidx;
   ck_derot_pair_t rot_data[NUM_ANT];
@@ -65,6 +66,7 @@ module ck_derotate_tb;
   assign slip_pkt = stimulus[181];
   assign slip_late = stimulus[182];
   assign slip_win = stimulus[183+:SYM_CNT_W+1];
+  assign seq_abort = stimulus[194];
 
   always_comb begin
     ctx_slots = '0;
@@ -102,6 +104,7 @@ module ck_derotate_tb;
       .slip_pkt       (slip_pkt),
       .slip_late      (slip_late),
       .slip_win       (slip_win),
+      .seq_abort      (seq_abort),
       .rot_valid      (rot_valid),
       .rot_pidx       (rot_pidx),
       .rot_data       (rot_data),

@@ -10,11 +10,12 @@ from unit_port import play_words
 
 NUM_ANT = int(os.environ.get("CK_NUM_ANT", "1"))
 PAIR_W = 48
-DATA_AT = 194
+DATA_AT = 195
 PIDX_W = 15
 VER_W = 4
 RESET_CYCLES = 4
 NCO_MOD = 1 << 32
+NEXT_DELTA = 4_321
 
 
 class Stream:
@@ -88,6 +89,7 @@ def pack(cycle, rst_n):
     word |= int(cycle.slip_pkt) << 181
     word |= int(cycle.slip_late) << 182
     word |= (cycle.slip_win & 0x7FF) << 183
+    word |= int(cycle.seq_abort) << 194
     return word
 
 
@@ -630,3 +632,115 @@ async def reset_in_traffic(dut):
     first_after = after.pairs[0]
     assert first_after.cycle == split + 3, "reset: the first cycle after reset was not taken"
     dut._log.info("reset: %d pairs before and %d after the reset match", len(kept), len(after.pairs))
+
+
+def present_slip(cycle, pkt, late, window):
+    cycle.slip_valid = True
+    cycle.slip_pkt = pkt
+    cycle.slip_late = late
+    cycle.slip_win = window
+
+
+def start_packet(stream, incr, pkt, behind):
+    """Acquire, then plan a grid whose first window started behind samples before the input."""
+    stream.idle(1, valid_rate=0.9)
+    stream.acquire(incr)
+    stream.idle(300, valid_rate=0.9)
+    start = stream.next_sidx - behind
+    stream.idle(1, valid_rate=0.9)
+    stream.plan(start, pkt)
+    cp_long, num_data = stream.contexts[pkt]
+    return boundaries_of(start, 640 if cp_long else 576, num_data), start
+
+
+def next_packet(stream, incr, pkt):
+    """Acquire and plan a new packet with a late slip and a correction on one window."""
+    grid, start = start_packet(stream, incr, pkt, 151)
+    stream.idle(30, valid_rate=0.9)
+    landing = max(6, window_ahead(stream, grid))
+    present_slip(stream.last(), pkt, True, landing)
+    stream.idle(3, valid_rate=0.9)
+    correct(stream.last(), 1, pkt, NEXT_DELTA, landing)
+    cp_long, num_data = stream.contexts[pkt]
+    grid = boundaries_of(start, 640 if cp_long else 576, num_data, [(landing, True)])
+    stream.run_to(grid[-1] + 100, 0.9)
+    stream.idle(40)
+    return grid, landing
+
+
+def check_after_abort(dut, name, result, rtl_pairs, incr, grid, landing):
+    """Only the new packet's correction lands, and the aborted packet's pairs never change version."""
+    want = [(grid[landing], (incr - NEXT_DELTA) % NCO_MOD, 1)]
+    assert result.applied == want, f"{name}: applied {result.applied}, expected {want}"
+    aborted = len(result.segments) - 2
+    held = [got for got, pair in zip(rtl_pairs, result.pairs) if pair.segment == aborted]
+    assert held, f"{name}: no pair of the aborted packet left"
+    moved = [got[1] for got in held if got[3] != (0, 0)]
+    assert not moved, f"{name}: version moved after the abort at pairs {moved[:5]}"
+    dut._log.info("%s: %d pairs of the aborted packet kept version 0, new packet landed at %d", name,
+                  len(held), grid[landing])
+
+
+@cocotb.test()
+async def abort_drops_a_pending_correction(dut):
+    """An abort drops a correction accepted before it, still in the sum or settled, and keeps the increment."""
+    for name, distance in (("abort behind the sum", 1), ("abort on a settled correction", 30)):
+        stream = Stream(20 + distance, contexts=[(0, 12), (1, 10)])
+        lead_in(stream)
+        grid, _ = start_packet(stream, -21_000_000, 0, 150)
+        stream.idle(30, valid_rate=0.9)
+        landing = max(6, window_ahead(stream, grid))
+        correct(stream.last(), 0, 0, 250_000, landing)
+        stream.idle(distance, valid_rate=0.9)
+        stream.last().seq_abort = True
+        stream.run_to(grid[landing] + 1200, 0.9)
+        new_grid, new_landing = next_packet(stream, 13_000_000, 1)
+
+        rtl_pairs, result = await run_and_check(dut, name, stream, set(new_grid))
+        check_after_abort(dut, name, result, rtl_pairs, 13_000_000, new_grid, new_landing)
+
+
+@cocotb.test()
+async def abort_drops_a_pending_slip(dut):
+    """An abort drops a slip that waits for a later window, taken before the abort or in its cycle."""
+    for name, distance in (("slip with the abort", 0), ("slip before the abort", 20)):
+        stream = Stream(30 + distance, contexts=[(0, 14), (1, 10)])
+        lead_in(stream)
+        grid, _ = start_packet(stream, 8_000_000, 0, 200)
+        stream.idle(30, valid_rate=0.9)
+        window = max(6, window_ahead(stream, grid) + 2)
+        correct(stream.last(), 0, 0, 70_000, window)
+        stream.idle(25 - distance, valid_rate=0.9)
+        present_slip(stream.last(), 0, False, window)
+        stream.idle(distance, valid_rate=0.9)
+        stream.last().seq_abort = True
+        stream.run_to(grid[window] + 1200, 0.9)
+        new_grid, new_landing = next_packet(stream, -6_000_000, 1)
+
+        rtl_pairs, result = await run_and_check(dut, name, stream, set(new_grid))
+        assert result.slips[-1][1:] == (new_landing, True), f"{name}: slips taken {result.slips}"
+        check_after_abort(dut, name, result, rtl_pairs, -6_000_000, new_grid, new_landing)
+
+
+@cocotb.test()
+async def corrections_and_slips_after_an_abort_are_ignored(dut):
+    """Corrections and slips of the aborted packet from the abort's cycle on find the grid idle."""
+    stream = Stream(27, contexts=[(1, 12), (0, 9)])
+    lead_in(stream)
+    grid, _ = start_packet(stream, -3_000_000, 0, 180)
+    stream.idle(30, valid_rate=0.9)
+    window = max(6, window_ahead(stream, grid) + 1)
+
+    # Correct in the abort's cycle, slip in the next one and correct again later
+    stream.last().seq_abort = True
+    correct(stream.last(), 1, 0, 90_000, window)
+    stream.idle(1, valid_rate=0.9)
+    present_slip(stream.last(), 0, True, window)
+    stream.idle(20, valid_rate=0.9)
+    correct(stream.last(), 0, 0, -15_000, window)
+    stream.run_to(grid[window] + 1200, 0.9)
+    new_grid, new_landing = next_packet(stream, 2_500_000, 0)
+
+    rtl_pairs, result = await run_and_check(dut, "after abort", stream, set(new_grid))
+    assert len(result.slips) == 1, f"after abort: slips taken {result.slips}, expected only the new one"
+    check_after_abort(dut, "after abort", result, rtl_pairs, 2_500_000, new_grid, new_landing)
