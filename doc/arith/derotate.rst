@@ -48,6 +48,9 @@ Ports
      - in
      - Slip accepted by the framer, its packet bit, its direction and the
        number of the first window it moves (11 bits).
+   * - ``seq_abort``
+     - in
+     - Abort strobe from the sequencer, one cycle when ``ENABLE`` is cleared.
    * - ``rot_valid``, ``rot_pidx``
      - out
      - Valid and pair index of the derotated pair.
@@ -214,14 +217,22 @@ is not specified.
 stops the grid. ``plan_valid`` takes effect in the cycle after it and never
 changes the increment, phase or version.
 
+``seq_abort`` in cycle ``t`` drops every correction and slip of the aborted
+packets. In cycle ``t + 1`` it clears the pending sum and the waiting slip and
+stops the grid, so no correction or slip presented in cycle ``t`` or later is
+taken and no correction lands at a pair presented in cycle ``t`` or later until
+the next ``plan_valid``. The increment, phase, version and a held acquisition
+keep their values.
+
 Assertions check at every pair that ``phi`` of each sample equals the
 previous phase plus the increment in effect, that the phase restarts only at
 an acquisition origin and never while a grid runs, that the increment
 changes only at the start of the pending correction's landing window, that
 the correction has settled when its window starts, that a slip never moves a
-boundary the grid has passed, that the catch-up ends within nine cycles, and
+boundary the grid has passed, that the catch-up ends within nine cycles,
 that the context slot of the running packet does not change while its grid
-runs.
+runs, and that nothing is accepted or applied after an abort until the next
+plan.
 
 Latency
 -------
