@@ -11,7 +11,7 @@ module ck_detect
     input  logic                          rst_n,
     input  logic                          smp_valid,
     input  logic            [ PIDX_W-1:0] smp_pidx,
-    input  ck_sample_pair_t               smp_data   [CFG.num_ant],
+    input  ck_sample_pair_t               smp_data  [CFG.num_ant],
     input  logic                          arm,
     input  logic                          rearm,
     input  logic            [ PIDX_W-1:0] rearm_pidx,
@@ -20,7 +20,6 @@ module ck_detect
     output logic                          agc_freeze,
     output logic            [ SIDX_W-1:0] trig_sidx,
     output logic                          false_trig,
-    output logic                          agc_release,
     output logic                          acq_valid,
     output logic signed     [ANGLE_W-1:0] acq_angle,
     output logic signed     [  NCO_W-1:0] acq_incr,
@@ -310,7 +309,6 @@ module ck_detect
       fall_q <= 1'b0;
       agc_freeze <= 1'b0;
       false_trig <= 1'b0;
-      agc_release <= 1'b0;
       fall_valid <= 1'b0;
       trig_sidx <= '0;
       fall_sidx <= '0;
@@ -321,7 +319,6 @@ module ck_detect
       fall_q <= |fall;
       agc_freeze <= trigger_q;
       false_trig <= abandon_q;
-      agc_release <= abandon_q;
       fall_valid <= fall_q;
       if (trigger_q) begin
         trig_sidx <= {event_pidx_q, trigger_second_q};
@@ -444,12 +441,6 @@ module ck_detect
 
   // Assertions
 `ifndef SYNTHESIS
-  property p_release_with_false;
-    @(posedge clk) disable iff (!rst_n) false_trig == agc_release;
-  endproperty
-  assert property (p_release_with_false)
-  else $error("ck_detect: false_trig and agc_release differ");
-
   property p_no_events_idle;
     @(posedge clk) disable iff (!rst_n) ctrl_idle && !arm_now |-> ##2 !agc_freeze && !fall_valid;
   endproperty

@@ -61,19 +61,18 @@ module ck_ofdm_rx
   logic rearm;
   logic [PIDX_W-1:0] rearm_pidx;
   logic seq_abort;
+  logic seq_freeze;
   logic seq_release;
   logic [MAX_ANT-1:0] active_mask;
   logic [2:0] seq_state;
   logic seq_detect;
   logic seq_false_trig;
   logic seq_sync_fail;
-  logic seq_packet;
 
   // Detector
   logic det_freeze;
   logic [SIDX_W-1:0] det_trig_sidx;
   logic det_false_trig;
-  logic det_release;
   logic acq_valid;
   logic signed [ANGLE_W-1:0] acq_angle;
   logic signed [NCO_W-1:0] acq_incr;
@@ -256,7 +255,8 @@ module ck_ofdm_rx
       .ctx_next       (ctx_next),
       .smp_valid      (smp_valid),
       .smp_pidx       (smp_pidx),
-      .agc_freeze     (det_freeze),
+      .trigger        (det_freeze),
+      .trig_sample    (det_trig_sidx[0]),
       .false_trig     (det_false_trig),
       .fall_valid     (fall_valid),
       .dec_valid      (dec_valid),
@@ -272,37 +272,36 @@ module ck_ofdm_rx
       .rearm          (rearm),
       .rearm_pidx     (rearm_pidx),
       .seq_abort      (seq_abort),
+      .agc_freeze     (seq_freeze),
       .agc_release    (seq_release),
       .ant_mask       (active_mask),
       .stat_state     (seq_state),
       .stat_detect    (seq_detect),
       .stat_false_trig(seq_false_trig),
-      .stat_sync_fail (seq_sync_fail),
-      .stat_packet    (seq_packet)
+      .stat_sync_fail (seq_sync_fail)
   );
 
   ck_detect #(
       .CFG(CFG)
   ) u_detect (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .smp_valid  (smp_valid),
-      .smp_pidx   (smp_pidx),
-      .smp_data   (smp_data),
-      .arm        (arm),
-      .rearm      (rearm),
-      .rearm_pidx (rearm_pidx),
-      .par        (det_par),
-      .short_coef (short_coef),
-      .agc_freeze (det_freeze),
-      .trig_sidx  (det_trig_sidx),
-      .false_trig (det_false_trig),
-      .agc_release(det_release),
-      .acq_valid  (acq_valid),
-      .acq_angle  (acq_angle),
-      .acq_incr   (acq_incr),
-      .fall_valid (fall_valid),
-      .fall_sidx  (fall_sidx)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .smp_valid (smp_valid),
+      .smp_pidx  (smp_pidx),
+      .smp_data  (smp_data),
+      .arm       (arm),
+      .rearm     (rearm),
+      .rearm_pidx(rearm_pidx),
+      .par       (det_par),
+      .short_coef(short_coef),
+      .agc_freeze(det_freeze),
+      .trig_sidx (det_trig_sidx),
+      .false_trig(det_false_trig),
+      .acq_valid (acq_valid),
+      .acq_angle (acq_angle),
+      .acq_incr  (acq_incr),
+      .fall_valid(fall_valid),
+      .fall_sidx (fall_sidx)
   );
 
   // Number the windows that corrections and slips were measured on
@@ -605,9 +604,8 @@ module ck_ofdm_rx
   );
 
   // Drive the gain strobes
-  // The sequencer releases a trigger that the detector abandons in the same pair, one cycle later.
-  assign agc_freeze  = det_freeze;
-  assign agc_release = (det_release && !det_freeze) || seq_release;
+  assign agc_freeze  = seq_freeze;
+  assign agc_release = seq_release;
 
   // Collect status for the registers
   always_comb begin

@@ -14,7 +14,8 @@ module ck_rx_ctrl
     input logic              smp_valid,
     input logic [PIDX_W-1:0] smp_pidx,
 
-    input logic agc_freeze,
+    input logic trigger,
+    input logic trig_sample,
     input logic false_trig,
     input logic fall_valid,
 
@@ -34,6 +35,7 @@ module ck_rx_ctrl
     output logic rearm,
     output logic [PIDX_W-1:0] rearm_pidx,
     output logic seq_abort,
+    output logic agc_freeze,
     output logic agc_release,
 
     output logic [MAX_ANT-1:0] ant_mask,
@@ -41,8 +43,7 @@ module ck_rx_ctrl
     output logic [2:0] stat_state,
     output logic       stat_detect,
     output logic       stat_false_trig,
-    output logic       stat_sync_fail,
-    output logic       stat_packet
+    output logic       stat_sync_fail
 );
 
   localparam int unsigned LEFT_W = SYM_CNT_W + 1;
@@ -73,16 +74,17 @@ module ck_rx_ctrl
   logic       [LEFT_W-1:0] left_q;
   logic       [SIDX_W-1:0] bound_lead;
   logic                    bound_passed;
-  logic                    freeze_seen;
+  logic                    trigger_seen;
+  logic                    retrigger_seen;
+  logic                    detect_seen;
   logic                    false_seen;
-  logic                    pair_false;
+  logic                    gain_frozen_q;
   logic                    dec_pass;
   logic                    dec_fail;
   logic                    run_step;
   logic                    run_end;
   logic                    slip_seen;
   logic                    disable_seen;
-  logic                    disable_release;
   logic       [SIDX_W-1:0] cur_period;
   logic       [SIDX_W-1:0] slip_delta;
   logic       [PIDX_W-1:0] s_last;
@@ -101,21 +103,16 @@ module ck_rx_ctrl
   // Classify this cycle's events
   assign bound_lead = in_next_q - bound_q;
   assign bound_passed = !bound_lead[SIDX_W-1];
-  assign freeze_seen = enable && state_q == SEQ_SEARCH && agc_freeze;
-  assign pair_false = freeze_seen && false_trig;
-  assign false_seen = (enable && state_q == SEQ_ACQ && false_trig) || pair_false;
+  assign trigger_seen = enable && state_q == SEQ_SEARCH && trigger;
+  assign retrigger_seen = enable && state_q == SEQ_ACQ && trigger;
+  assign detect_seen = trigger_seen || retrigger_seen;
+  assign false_seen = (enable && state_q == SEQ_ACQ && false_trig) || (trigger_seen && false_trig);
   assign dec_pass = enable && state_q == SEQ_FINE && dec_valid && dec_ok;
   assign dec_fail = enable && state_q == SEQ_FINE && dec_valid && !dec_ok;
   assign run_step = enable && state_q == SEQ_RUN && bound_passed;
   assign run_end = run_step && left_q == '0;
   assign slip_seen = enable && state_q == SEQ_RUN && slip_ack && slip_ack_req.pkt == cur_pkt;
   assign disable_seen = !enable && state_q != SEQ_IDLE;
-
-  // Release the gain only where the detector does not
-  assign disable_release = disable_seen
-      && (state_q == SEQ_FINE || state_q == SEQ_RUN
-          || (state_q == SEQ_ACQ && !false_trig)
-          || (state_q == SEQ_SEARCH && agc_freeze));
 
   // Choose the next state
   always_comb begin
@@ -126,13 +123,16 @@ module ck_rx_ctrl
       case (state_q)
         SEQ_IDLE: state_d = SEQ_SEARCH;
         SEQ_SEARCH: begin
-          if (agc_freeze && !false_trig) begin
+          if (trigger && !false_trig) begin
             state_d = SEQ_ACQ;
           end
         end
         SEQ_ACQ: begin
+          // Follow a new trigger that comes after the false trigger in one pair
           if (false_trig) begin
-            state_d = SEQ_SEARCH;
+            if (!trigger) begin
+              state_d = SEQ_SEARCH;
+            end
           end else if (fall_valid) begin
             state_d = SEQ_FINE;
           end
@@ -167,7 +167,7 @@ module ck_rx_ctrl
       cur_pkt    <= 1'b0;
       fill_pkt_q <= 1'b0;
     end else begin
-      if (freeze_seen) begin
+      if (detect_seen) begin
         ctx_slots[fill_pkt_q] <= ctx_next;
         cur_pkt               <= fill_pkt_q;
       end
@@ -245,20 +245,33 @@ module ck_rx_ctrl
     if (!rst_n) begin
       rearm           <= 1'b0;
       seq_abort       <= 1'b0;
-      agc_release     <= 1'b0;
       stat_detect     <= 1'b0;
       stat_false_trig <= 1'b0;
       stat_sync_fail  <= 1'b0;
-      stat_packet     <= 1'b0;
     end else begin
       rearm           <= dec_fail || run_end;
       seq_abort       <= disable_seen;
-      // Release a trigger abandoned in its own pair one cycle after its freeze
-      agc_release     <= dec_fail || run_end || disable_release || pair_false;
-      stat_detect     <= freeze_seen;
+      stat_detect     <= detect_seen;
       stat_false_trig <= false_seen;
       stat_sync_fail  <= dec_fail;
-      stat_packet     <= run_end;
+    end
+  end
+
+  // Drive the gain strobes from the port level
+  // The strobes are combinational on the detector's events, so a freeze and a false trigger's
+  // release leave in the detector's cycle. A release still owed at a new trigger is dropped and
+  // the new packet keeps the frozen gain.
+  assign agc_freeze = state_q == SEQ_SEARCH && trigger && !gain_frozen_q;
+  assign agc_release = (state_q == SEQ_ACQ && false_trig && !trigger)
+      || (gain_frozen_q && (state_q == SEQ_IDLE || (state_q == SEQ_SEARCH && !trigger)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_frozen_q <= 1'b0;
+    end else if (agc_freeze) begin
+      gain_frozen_q <= 1'b1;
+    end else if (agc_release) begin
+      gain_frozen_q <= 1'b0;
     end
   end
 
@@ -279,8 +292,16 @@ module ck_rx_ctrl
                                                                         SEQ_ACQ, SEQ_FINE, SEQ_RUN})
   else $error("ck_rx_ctrl: illegal state %0d", state_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) enable && agc_freeze |-> state_q == SEQ_SEARCH)
-  else $error("ck_rx_ctrl: trigger outside search");
+  assert property (@(posedge clk) disable iff (!rst_n) trigger |-> state_q inside {SEQ_SEARCH, SEQ_ACQ})
+  else $error("ck_rx_ctrl: trigger outside search and acquisition");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == SEQ_SEARCH && trigger && false_trig |-> !trig_sample)
+  else $error("ck_rx_ctrl: false trigger before the trigger in search");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == SEQ_ACQ && trigger |-> false_trig && trig_sample)
+  else $error("ck_rx_ctrl: trigger in acquisition without a false trigger before it");
 
   assert property (@(posedge clk) disable iff (!rst_n) enable && fall_valid |-> state_q == SEQ_ACQ)
   else $error("ck_rx_ctrl: plateau fall outside acquisition");
@@ -291,14 +312,27 @@ module ck_rx_ctrl
   assert property (@(posedge clk) disable iff (!rst_n) rearm |-> agc_release)
   else $error("ck_rx_ctrl: re-arm without release");
 
-  assert property (@(posedge clk) disable iff (!rst_n) freeze_seen && !false_trig |=> state_q == SEQ_ACQ && cur_pkt
-                                                                        == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    detect_seen && !(trigger_seen && false_trig) |=> state_q == SEQ_ACQ && cur_pkt == $past(
       fill_pkt_q
   ))
   else $error("ck_rx_ctrl: trigger did not start acquisition");
 
+  assert property (@(posedge clk) disable iff (!rst_n) !(agc_freeze && agc_release))
+  else $error("ck_rx_ctrl: freeze and release together");
+
+  assert property (@(posedge clk) disable iff (!rst_n) agc_freeze |-> !gain_frozen_q)
+  else $error("ck_rx_ctrl: freeze while the gain is frozen");
+
+  assert property (@(posedge clk) disable iff (!rst_n) agc_release |-> gain_frozen_q)
+  else $error("ck_rx_ctrl: release while the gain is free");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q inside {SEQ_ACQ, SEQ_FINE, SEQ_RUN} |-> gain_frozen_q)
+  else $error("ck_rx_ctrl: gain free during a packet");
+
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {arm, rearm, seq_abort, agc_release, cur_pkt, stat_state}
+      {arm, rearm, seq_abort, agc_freeze, agc_release, cur_pkt, stat_state}
   ))
   else $error("ck_rx_ctrl: unknown control output");
 

@@ -16,11 +16,10 @@ lint_off -rule SYNCASYNCNET -file "*.sv" -match "*rst_n*"
 // The small build reads one bit of the four-bit antenna mask
 lint_off -rule UNUSEDSIGNAL -file "*/ck_ofdm_rx.sv" -match "*'active_mask'*"
 
-// The trigger index, the strongest LS1 path and the sequencer's packet strobe are
-// unit outputs for their own tests; the registers report the framer's packet end
+// The trigger index, of which the sequencer reads the sample bit, and the strongest
+// LS1 path are unit outputs for their own tests
 lint_off -rule UNUSEDSIGNAL -file "*/ck_ofdm_rx.sv" -match "*'det_trig_sidx'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ck_ofdm_rx.sv" -match "*'dec_p1'*"
-lint_off -rule UNUSEDSIGNAL -file "*/ck_ofdm_rx.sv" -match "*'seq_packet'*"
 
 // The set choice keeps the top bits of each square and drops the rest
 lint_off -rule UNUSEDSIGNAL -file "*/ck_chest_spread.sv" -match "*'near_mag'*"

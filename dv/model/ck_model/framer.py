@@ -27,13 +27,19 @@ STATE_NAMES = ["idle", "search", "acquisition", "fine search", "run"]
 
 STROBES = [
     "rearm",
+    "agc_freeze",
     "agc_release",
     "seq_abort",
     "stat_detect",
     "stat_false_trig",
     "stat_sync_fail",
-    "stat_packet",
 ]
+
+# Strobes registered by the sequencer, high in the cycle after their event
+REGISTERED = ["rearm", "seq_abort", "stat_detect", "stat_false_trig", "stat_sync_fail"]
+
+# Gain strobes, high in the cycle of the detector event or the state they follow
+GAIN_STROBES = ["agc_freeze", "agc_release"]
 
 
 # Rules shared with the transaction-level receiver
@@ -158,6 +164,7 @@ class Inputs:
     rot_pidx: int = 0
     rot_ver: tuple = (0, 0)
     agc_freeze: int = 0
+    trig_sample: int = 0
     false_trig: int = 0
     fall_valid: int = 0
     dec_valid: int = 0
@@ -378,7 +385,9 @@ class Sequencer:
         self.next_sample = 0
         self.bound = 0
         self.steps_left = 0
-        self.out = {name: 0 for name in STROBES}
+        self.frozen = False
+        self.out = {name: 0 for name in REGISTERED}
+        self.gain = {name: 0 for name in GAIN_STROBES}
 
     def levels(self, previous):
         """Arm and antenna mask as the harness samples them."""
@@ -394,9 +403,15 @@ class Sequencer:
         passed = bound_passed(self.next_sample, self.bound)
 
         # Events of this cycle
-        freeze_seen = enable and state == SEARCH and inputs.agc_freeze
-        pair_false = freeze_seen and inputs.false_trig
-        false_seen = (enable and state == ACQ and inputs.false_trig) or pair_false
+        trigger = inputs.agc_freeze
+        if state == SEARCH and trigger and inputs.false_trig and inputs.trig_sample:
+            raise ContractError("false trigger before the trigger in search")
+        if state == ACQ and trigger and not (inputs.false_trig and inputs.trig_sample):
+            raise ContractError("trigger in acquisition without a false trigger before it")
+        trigger_seen = enable and state == SEARCH and trigger
+        retrigger_seen = enable and state == ACQ and trigger
+        detect_seen = trigger_seen or retrigger_seen
+        false_seen = (enable and state == ACQ and inputs.false_trig) or (trigger_seen and inputs.false_trig)
         dec_pass = enable and state == FINE and inputs.dec_valid and inputs.dec_ok
         dec_fail = enable and state == FINE and inputs.dec_valid and not inputs.dec_ok
         run_step = enable and state == RUN and passed
@@ -404,11 +419,6 @@ class Sequencer:
         slip_seen = enable and state == RUN and slip_ack is not None and slip_ack[0] == self.cur_pkt
         slip_delta = (1 if slip_ack[1] else -1) if slip_seen else 0
         disable_seen = not enable and state != IDLE
-        disable_release = disable_seen and (
-            state in (FINE, RUN)
-            or (state == ACQ and not inputs.false_trig)
-            or (state == SEARCH and inputs.agc_freeze)
-        )
         cur_period = period(self.slots[self.cur_pkt].cp_long)
 
         # Next state
@@ -419,7 +429,10 @@ class Sequencer:
         elif state == SEARCH:
             next_state = ACQ if inputs.agc_freeze and not inputs.false_trig else SEARCH
         elif state == ACQ:
-            next_state = SEARCH if inputs.false_trig else FINE if inputs.fall_valid else ACQ
+            if inputs.false_trig:
+                next_state = ACQ if trigger else SEARCH
+            else:
+                next_state = FINE if inputs.fall_valid else ACQ
         elif state == FINE:
             next_state = (RUN if inputs.dec_ok else SEARCH) if inputs.dec_valid else FINE
         else:
@@ -427,7 +440,7 @@ class Sequencer:
 
         # Load the context and pick the packet bit
         new_cur = self.cur_pkt
-        if freeze_seen:
+        if detect_seen:
             self.slots[self.fill_pkt] = Context(inputs.cp_long, inputs.num_data, inputs.ant_mask,
                                                 inputs.backoff)
             new_cur = self.fill_pkt
@@ -447,14 +460,20 @@ class Sequencer:
         if inputs.smp_valid:
             self.next_sample = (2 * (inputs.smp_pidx + 1)) % SIDX_MOD
 
+        # Drive the gain strobes from the port level
+        freeze = state == SEARCH and trigger and not self.frozen
+        release = ((state == ACQ and inputs.false_trig and not trigger)
+                   or (self.frozen and (state == IDLE or (state == SEARCH and not trigger))))
+        if freeze or release:
+            self.frozen = not self.frozen
+        self.gain = {"agc_freeze": int(bool(freeze)), "agc_release": int(bool(release))}
+
         self.out = {
             "rearm": int(bool(dec_fail or run_end)),
-            "agc_release": int(bool(dec_fail or run_end or disable_release or pair_false)),
             "seq_abort": int(bool(disable_seen)),
-            "stat_detect": int(bool(freeze_seen)),
+            "stat_detect": int(bool(detect_seen)),
             "stat_false_trig": int(bool(false_seen)),
             "stat_sync_fail": int(bool(dec_fail)),
-            "stat_packet": int(bool(run_end)),
         }
         self.state = next_state
         self.cur_pkt = new_cur
@@ -484,7 +503,7 @@ class Model:
             result.cur_pkt.append(sequencer.cur_pkt)
             result.levels.append(sequencer.levels(previous))
             previous = inputs
-            for name in STROBES:
+            for name in REGISTERED:
                 if sequencer.out[name]:
                     result.strobes[name].append(cycle)
             if self.framer.slip_ack is not None:
@@ -500,6 +519,9 @@ class Model:
             commit = self.framer.step(cycle, inputs, sequencer.cur_pkt, slots, sequencer.out["seq_abort"],
                                       result)
             sequencer.step(inputs, self.framer.slip_ack)
+            for name in GAIN_STROBES:
+                if sequencer.gain[name]:
+                    result.strobes[name].append(cycle)
             commit()
         return result
 

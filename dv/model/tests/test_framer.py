@@ -183,7 +183,7 @@ def test_rearm_two_cycles_after_the_last_sample(slips):
     print(f"packet end {end}, rearm {result.strobes['rearm']}, rule {rule}")
     assert rule == (end, want)
     assert result.strobes["rearm"] == [want]
-    assert result.strobes["stat_packet"] == [want] and want in result.strobes["agc_release"]
+    assert want in result.strobes["agc_release"]
 
 
 def test_short_packet_rearms_after_the_decision():

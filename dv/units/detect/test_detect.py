@@ -132,10 +132,7 @@ def rtl_events(lines):
         if flags & 1:
             events.append((index, "agc_freeze", trig))
         if flags & 2:
-            assert flags & 4, f"false_trig without agc_release in cycle {index}"
             events.append((index, "false_trig", None))
-        if flags & 4 and not flags & 2:
-            raise AssertionError(f"agc_release without false_trig in cycle {index}")
         if flags & 8:
             events.append((index, "acq_valid", (angle, incr)))
         if flags & 16:

@@ -36,6 +36,7 @@ module ck_framer_tb
   localparam int unsigned F_NUM_DATA = 67;
   localparam int unsigned F_ANT_MASK = 77;
   localparam int unsigned F_SLIP_WIN = 81;
+  localparam int unsigned F_TRIG_SAMPLE = 92;
 
   logic           [ STIM_W-1:0]            stim_mem        [MAX_CYCLES];
   logic           [ STIM_W-1:0]            stim;
@@ -53,7 +54,8 @@ module ck_framer_tb
   logic           [ PIDX_W-1:0]            rot_pidx;
   logic           [        1:0][VER_W-1:0] rot_ver;
   ck_derot_pair_t [NUM_ANT-1:0]            rot_data;
-  logic                                    agc_freeze;
+  logic                                    trigger;
+  logic                                    trig_sample;
   logic                                    false_trig;
   logic                                    fall_valid;
   logic                                    dec_valid;
@@ -90,13 +92,15 @@ module ck_framer_tb
   logic           [        1:0][SYM_CNT_W-1:0] cut_data;
   logic                                    arm;
   logic                                    rearm;
+  logic                                    agc_freeze;
   logic                                    agc_release;
+  logic                                    port_freeze_q;
+  logic                                    port_release_q;
   logic           [MAX_ANT-1:0]            ant_mask;
   logic           [        2:0]            stat_state;
   logic                                    stat_detect;
   logic                                    stat_false_trig;
   logic                                    stat_sync_fail;
-  logic                                    stat_packet;
 
   // Make every sample carry its own index and antenna
   function automatic ck_derot_t sample_value(input logic [SIDX_W-1:0] index,
@@ -173,7 +177,8 @@ module ck_framer_tb
       .ctx_next       (ctx_next),
       .smp_valid      (smp_valid),
       .smp_pidx       (smp_pidx),
-      .agc_freeze     (agc_freeze),
+      .trigger        (trigger),
+      .trig_sample    (trig_sample),
       .false_trig     (false_trig),
       .fall_valid     (fall_valid),
       .dec_valid      (dec_valid),
@@ -186,14 +191,22 @@ module ck_framer_tb
       .arm            (arm),
       .rearm          (rearm),
       .seq_abort      (seq_abort),
+      .agc_freeze     (agc_freeze),
       .agc_release    (agc_release),
       .ant_mask       (ant_mask),
       .stat_state     (stat_state),
       .stat_detect    (stat_detect),
       .stat_false_trig(stat_false_trig),
-      .stat_sync_fail (stat_sync_fail),
-      .stat_packet    (stat_packet)
+      .stat_sync_fail (stat_sync_fail)
   );
+
+  // Sample the gain strobes at the clock edge
+  // They follow this cycle's detector events, which change at the falling edge, so the
+  // line of the next cycle reports them.
+  always_ff @(posedge clk) begin
+    port_freeze_q  <= agc_freeze;
+    port_release_q <= agc_release;
+  end
 
   // Apply one stimulus word
   task automatic apply(input logic [STIM_W-1:0] word);
@@ -204,7 +217,8 @@ module ck_framer_tb
     rot_valid = word[F_ROT_VALID];
     rot_pidx = word[F_ROT_PIDX+:PIDX_W];
     rot_ver = word[F_ROT_VER+:2*VER_W];
-    agc_freeze = word[F_FREEZE];
+    trigger = word[F_FREEZE];
+    trig_sample = word[F_TRIG_SAMPLE];
     false_trig = word[F_FALSE_TRIG];
     fall_valid = word[F_FALL];
     dec_valid = word[F_DEC_VALID];
@@ -223,15 +237,15 @@ module ck_framer_tb
   // Write one line for every cycle with activity
   task automatic record(input int cycle);
     logic strobes;
-    strobes = win_valid || pkt_done || slip_ack || rearm || agc_release || seq_abort
-        || stat_detect || stat_false_trig || stat_sync_fail || stat_packet || |cut;
+    strobes = win_valid || pkt_done || slip_ack || rearm || port_freeze_q || port_release_q
+        || seq_abort || stat_detect || stat_false_trig || stat_sync_fail || |cut;
     if (strobes || stat_state != last_state || cycle == 0) begin
       $fwrite(out_file,
-              "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h",
+              "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h",
               cycle, win_valid, win_first, win_tag.pkt, win_tag.kind, win_tag.index, win_tag.last,
               win_tag.slip, win_tag.nco_ver, pkt_done, pkt_done_pkt, slip_ack, slip_ack_req.pkt,
-              slip_ack_req.late, slip_ack_win, rearm, agc_release, seq_abort, {stat_detect, stat_false_trig,
-                                                                 stat_sync_fail, stat_packet},
+              slip_ack_req.late, slip_ack_win, rearm, port_release_q, port_freeze_q, seq_abort,
+              {stat_detect, stat_false_trig, stat_sync_fail},
               stat_state, cur_pkt, {arm, ant_mask});
       $fwrite(out_file, " %0d %0d %0d", cut, cut_data[0], cut_data[1]);
       for (int unsigned a = 0; a < NUM_ANT; a++) begin

@@ -121,6 +121,7 @@ class Builder:
             word |= item.num_data << 67
             word |= item.ant_mask << 77
             word |= item.slip_win << 81
+            word |= item.trig_sample << 92
             yield f"{word:032x}"
 
 
@@ -157,7 +158,7 @@ def parse_output(path):
             fields = line.split()
             if not fields:
                 continue
-            numbers = [int(value) for value in fields[:21]]
+            numbers = [int(value) for value in fields[:22]]
             row = {
                 "cycle": numbers[0],
                 "win_valid": numbers[1],
@@ -169,14 +170,15 @@ def parse_output(path):
                 "slip_ack_req": (numbers[12], numbers[13], numbers[14]),
                 "rearm": numbers[15],
                 "agc_release": numbers[16],
-                "seq_abort": numbers[17],
-                "stat": numbers[18],
-                "state": numbers[19],
-                "cur_pkt": numbers[20],
-                "levels": int(fields[21], 16),
-                "cut": int(fields[22]),
-                "cut_data": (int(fields[23]), int(fields[24])),
-                "data": [None if "x" in value else int(value, 16) for value in fields[25:]],
+                "agc_freeze": numbers[17],
+                "seq_abort": numbers[18],
+                "stat": numbers[19],
+                "state": numbers[20],
+                "cur_pkt": numbers[21],
+                "levels": int(fields[22], 16),
+                "cut": int(fields[23]),
+                "cut_data": (int(fields[24]), int(fields[25])),
+                "data": [None if "x" in value else int(value, 16) for value in fields[26:]],
             }
             rows.append(row)
     return rows
@@ -195,7 +197,7 @@ class RtlResult:
         self.cur_pkt = {}
         self.levels = {}
         self.errors = []
-        stat_names = ["stat_packet", "stat_sync_fail", "stat_false_trig", "stat_detect"]
+        stat_names = ["stat_sync_fail", "stat_false_trig", "stat_detect"]
         current = None
         last_state = None
         for row in rows:
@@ -212,9 +214,13 @@ class RtlResult:
             for pkt in (0, 1):
                 if row["cut"] >> pkt & 1:
                     self.cuts.append((cycle, pkt, row["cut_data"][pkt]))
-            for name in ("rearm", "agc_release", "seq_abort"):
+            for name in ("rearm", "seq_abort"):
                 if row[name]:
                     self.strobes[name].append(cycle)
+            # The harness reports the gain strobes one line after their cycle
+            for name in ("agc_freeze", "agc_release"):
+                if row[name]:
+                    self.strobes[name].append(cycle - 1)
             for bit, name in enumerate(stat_names):
                 if row["stat"] >> bit & 1:
                     self.strobes[name].append(cycle)
@@ -691,7 +697,6 @@ async def test_false_trigger_and_release(dut):
     want = builder.sample_cycle(end - 1) + 2
     assert actual.strobes["rearm"] == [want], f"rearm at {actual.strobes['rearm']}, expected {want}"
     assert want in actual.strobes["agc_release"], "no release at the packet end"
-    assert actual.strobes["stat_packet"] == [want], "packet not counted at its end"
     check_packet_windows("false trigger", actual, start, cp_long, num_data, slips={6: 1})
 
 
@@ -715,9 +720,174 @@ async def test_false_trigger_in_trigger_pair(dut):
     assert len(model["stat_detect"]) == 2, f"model counts {len(model['stat_detect'])} detections"
     assert trigger + 1 in model["agc_release"], "model gives no release after the abandoned trigger"
     assert trigger not in model["agc_release"], "model releases in the freeze cycle"
-    for name in ("stat_false_trig", "stat_detect", "agc_release", "rearm", "stat_packet"):
+    for name in ("stat_false_trig", "stat_detect", "agc_release", "rearm"):
         assert actual.strobes[name] == model[name], f"{name} at {actual.strobes[name]}, expected {model[name]}"
     check_packet_windows("false trigger in the trigger pair", actual, start, cp_long, num_data)
+
+
+def states_between(actual, begin, end):
+    """States entered in cycles begin to end."""
+    return [state for cycle, state in actual.states if begin <= cycle <= end]
+
+
+@cocotb.test()
+async def test_trigger_pair_then_trigger(dut):
+    """A trigger with its own false trigger, then a new trigger in the next pair: the owed release
+    is dropped, the gain stays frozen and the new trigger's acquisition runs to the packet end."""
+    await start_clock(dut)
+    length = 9000
+    start, cp_long, num_data = 2600, 1, 4
+    builder = new_builder(length)
+    builder.context(0, cp_long, num_data)
+    builder.stream(4, continuous(length))
+    trigger = builder.packet(start)["freeze"]
+    builder.set(trigger - 1, agc_freeze=1, false_trig=1)
+    name = "trigger pair then trigger"
+    log(f"{name}: pair in cycle {trigger - 1}, new trigger in cycle {trigger}")
+    _, actual = await run_scenario(dut, name, builder)
+
+    rearm = actual.strobes["rearm"]
+    assert actual.strobes["agc_freeze"] == [trigger - 1], f"{name}: freezes at {actual.strobes['agc_freeze']}"
+    assert len(rearm) == 1 and actual.strobes["agc_release"] == rearm, (
+        f"{name}: releases at {actual.strobes['agc_release']}, rearm at {rearm}")
+    assert actual.strobes["stat_detect"] == [trigger, trigger + 1], f"{name}: detections {actual.strobes['stat_detect']}"
+    assert actual.strobes["stat_false_trig"] == [trigger], f"{name}: false triggers {actual.strobes['stat_false_trig']}"
+    assert (trigger + 1, framer.ACQ) in actual.states, f"{name}: no acquisition after the new trigger"
+    check_packet_windows(name, actual, start, cp_long, num_data)
+    log(f"{name}: one freeze, one release at the packet end")
+
+
+@cocotb.test()
+async def test_false_then_trigger_in_acquisition(dut):
+    """A false trigger followed by a new trigger in one pair during acquisition: no strobe, both counted,
+    the new trigger's settings are taken into the same packet bit, and the packet is received."""
+    await start_clock(dut)
+    length = 9000
+    start, cp_long, num_data = 2600, 1, 5
+    builder = new_builder(length)
+    builder.context(0, 0, 2)
+    builder.stream(4, continuous(length))
+    first = builder.sample_cycle(start - 768 - 600)
+    builder.set(first, agc_freeze=1)
+    builder.context(first + 1, cp_long, num_data, ant_mask=0x6)
+    events = builder.packet(start)
+    pair = events["freeze"]
+    builder.set(pair, false_trig=1, trig_sample=1)
+    name = "false then trigger in acquisition"
+    log(f"{name}: first trigger in cycle {first}, pair in cycle {pair}")
+    _, actual = await run_scenario(dut, name, builder)
+
+    rearm = actual.strobes["rearm"]
+    assert actual.strobes["agc_freeze"] == [first], f"{name}: freezes at {actual.strobes['agc_freeze']}"
+    assert len(rearm) == 1 and actual.strobes["agc_release"] == rearm, (
+        f"{name}: releases at {actual.strobes['agc_release']}, rearm at {rearm}")
+    assert actual.strobes["stat_detect"] == [first + 1, pair + 1], f"{name}: detections {actual.strobes['stat_detect']}"
+    assert actual.strobes["stat_false_trig"] == [pair + 1], f"{name}: false triggers {actual.strobes['stat_false_trig']}"
+    entered = states_between(actual, first + 1, events["fall"] + 1)
+    assert entered == [framer.ACQ, framer.FINE], f"{name}: states {entered} between the trigger and the fall"
+    check_packet_windows(name, actual, start, cp_long, num_data)
+    log(f"{name}: acquisition kept, {num_data} data windows from the new settings")
+
+
+@cocotb.test()
+async def test_trigger_pairs_in_a_row(dut):
+    """Consecutive pairs that each hold a trigger and its own false trigger give one freeze and one release
+    after the last of them, or no release when a new trigger follows them."""
+    await start_clock(dut)
+    length = 9000
+    start, cp_long, num_data = 2600, 0, 3
+    builder = new_builder(length)
+    builder.context(0, cp_long, num_data)
+    builder.stream(4, continuous(length))
+    burst = builder.sample_cycle(400)
+    for k in range(3):
+        builder.set(burst + k, agc_freeze=1, false_trig=1)
+    trigger = builder.packet(start)["freeze"]
+    for k in (1, 2):
+        builder.set(trigger - k, agc_freeze=1, false_trig=1)
+    name = "trigger pairs in a row"
+    log(f"{name}: three pairs from cycle {burst}, two pairs before the trigger in cycle {trigger}")
+    _, actual = await run_scenario(dut, name, builder)
+
+    rearm = actual.strobes["rearm"]
+    assert actual.strobes["agc_freeze"] == [burst, trigger - 2], f"{name}: freezes at {actual.strobes['agc_freeze']}"
+    assert actual.strobes["agc_release"] == [burst + 3] + rearm, (
+        f"{name}: releases at {actual.strobes['agc_release']}, rearm at {rearm}")
+    want = [burst + 1, burst + 2, burst + 3, trigger - 1, trigger]
+    assert actual.strobes["stat_false_trig"] == want, f"{name}: false triggers {actual.strobes['stat_false_trig']}"
+    assert actual.strobes["stat_detect"] == want + [trigger + 1], f"{name}: detections {actual.strobes['stat_detect']}"
+    assert states_between(actual, burst, trigger) == [], f"{name}: state changed before the trigger"
+    check_packet_windows(name, actual, start, cp_long, num_data)
+    log(f"{name}: one freeze and one release for each run of pairs")
+
+
+@cocotb.test()
+async def test_trigger_pairs_with_enable_clear(dut):
+    """Trigger pairs and the false-then-trigger pair of acquisition meet enable cleared: the owed release
+    comes in the cycle after the sequencer goes idle, and events with enable low are not counted."""
+    await start_clock(dut)
+    length = 9000
+    start, cp_long, num_data = 4600, 0, 4
+    builder = new_builder(length)
+    builder.context(0, cp_long, num_data)
+    builder.stream(4, continuous(length))
+    spacing = 200
+    first = builder.sample_cycle(200)
+    cases = []
+
+    # Enable low in the cycle after a trigger pair
+    at = first
+    builder.set(at, agc_freeze=1, false_trig=1)
+    builder.fill(at + 1, at + 4, enable=0)
+    cases.append(("enable low after a pair", at, at + 1, [at + 1], [at + 1]))
+
+    # Enable low in the cycle of a trigger pair
+    at += spacing
+    builder.set(at, agc_freeze=1, false_trig=1)
+    builder.fill(at, at + 3, enable=0)
+    cases.append(("enable low with a pair", at, at + 1, [], []))
+
+    # A trigger follows the pair in the first cycle with enable low
+    at += spacing
+    builder.set(at, agc_freeze=1, false_trig=1)
+    builder.set(at + 1, agc_freeze=1)
+    builder.fill(at + 1, at + 4, enable=0)
+    cases.append(("trigger after a pair, enable low", at, at + 2, [at + 1], [at + 1]))
+
+    # A second pair follows the first in the first cycle with enable low
+    at += spacing
+    builder.set(at, agc_freeze=1, false_trig=1)
+    builder.set(at + 1, agc_freeze=1, false_trig=1)
+    builder.fill(at + 1, at + 4, enable=0)
+    cases.append(("two pairs, enable low at the second", at, at + 2, [at + 1], [at + 1]))
+
+    # The false-then-trigger pair of acquisition in the first cycle with enable low
+    at += spacing
+    builder.set(at, agc_freeze=1)
+    pair = at + spacing
+    builder.set(pair, agc_freeze=1, false_trig=1, trig_sample=1)
+    builder.fill(pair, pair + 3, enable=0)
+    cases.append(("false then trigger in acquisition, enable low", at, pair + 1, [at + 1], []))
+
+    # A packet after all that is received normally
+    trigger = builder.packet(start)["freeze"]
+    assert trigger > pair + 2 * spacing
+    name = "trigger pairs with enable clear"
+    _, actual = await run_scenario(dut, name, builder)
+
+    failures = []
+    for what, freeze, release, detect, false in cases:
+        window = range(freeze, release + spacing // 2)
+        got = {key: [c for c in actual.strobes[key] if c in window]
+               for key in ("agc_freeze", "agc_release", "stat_detect", "stat_false_trig")}
+        want = {"agc_freeze": [freeze], "agc_release": [release], "stat_detect": detect, "stat_false_trig": false}
+        if got != want:
+            failures.append(f"{what}: {got}, expected {want}")
+        else:
+            log(f"{name}: {what}: freeze in cycle {freeze}, release in cycle {release}")
+    assert not failures, "; ".join(failures)
+    assert actual.strobes["agc_freeze"][-1] == trigger, f"{name}: last packet not frozen"
+    check_packet_windows(name, actual, start, cp_long, num_data)
 
 
 @cocotb.test()
