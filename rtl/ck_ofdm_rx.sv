@@ -69,6 +69,13 @@ module ck_ofdm_rx
   logic seq_false_trig;
   logic seq_sync_fail;
 
+  // Drain after a disable
+  logic enable_q;
+  logic [DRAIN_W-1:0] drain_left_q;
+  logic drain_start;
+  logic draining;
+  logic seq_enable;
+
   // Detector
   logic det_freeze;
   logic [SIDX_W-1:0] det_trig_sidx;
@@ -248,10 +255,29 @@ module ck_ofdm_rx
       .sat_strobe    (sat_strobe)
   );
 
+  // Hold the sequencer idle while the units below drain
+  assign drain_start = enable_q && !enable;
+  assign draining = drain_start || drain_left_q != '0;
+  assign seq_enable = enable && !draining;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+      drain_left_q <= '0;
+    end else begin
+      enable_q <= enable;
+      if (drain_start) begin
+        drain_left_q <= DRAIN_W'(DRAIN_CYCLES - 1);
+      end else if (drain_left_q != '0) begin
+        drain_left_q <= drain_left_q - DRAIN_W'(1'b1);
+      end
+    end
+  end
+
   ck_rx_ctrl u_rx_ctrl (
       .clk            (clk),
       .rst_n          (rst_n),
-      .enable         (enable),
+      .enable         (seq_enable),
       .ctx_next       (ctx_next),
       .smp_valid      (smp_valid),
       .smp_pidx       (smp_pidx),
@@ -574,7 +600,7 @@ module ck_ofdm_rx
       .seq_abort (seq_abort),
       .cut       (cut),
       .cut_data  (cut_data),
-      .beat_valid(beat_valid),
+      .beat_valid(beat_valid && !draining),
       .beat_first(beat.user.pkt_first),
       .beat_last (beat.last),
       .beat_pkt  (beat_pkt),
@@ -583,7 +609,7 @@ module ck_ofdm_rx
   );
 
   // End a cut packet at the symbol buffer as a disable of one cycle does
-  assign out_enable = enable && !cut_end;
+  assign out_enable = enable && !cut_end && !draining;
 
   ck_out_buffer #(
       .CFG(CFG)
@@ -615,31 +641,32 @@ module ck_ofdm_rx
     status.sync_fail = seq_sync_fail;
     status.pkt_done = pkt_done;
     status.drop = out_drop;
-    status.fft_ovf = sym_ready && sym_ovf;
+    status.fft_ovf = sym_ready && sym_ovf && !draining;
     status.valid_mismatch = valid_mismatch;
     status.early_end_lost = out_early_end_lost || |cut_lost;
     status.align_overrun = |cut;
     status.saturated[NUM_ANT-1:0] = sat_strobe;
     status.coarse_valid = acq_valid;
     status.coarse_angle = acq_angle;
-    status.residual_valid = corr_valid[0];
+    status.residual_valid = corr_valid[0] && !draining;
     status.residual_delta = corr[0].delta;
     status.decision_valid = dec_valid;
     status.fail_code = dec_reason;
     status.theta1 = dec_theta1;
     status.theta2 = dec_theta2;
     status.estimate = dec_estimate;
-    status.exp_valid = sym_ready;
+    status.exp_valid = sym_ready && !draining;
     status.block_exp = sym_exp;
     status.slip_early = slip_ack && !slip_ack_req.late;
     status.slip_late = slip_ack && slip_ack_req.late;
-    status.smooth_valid = chest_done;
+    status.smooth_valid = chest_done && !draining;
     status.smooth_set = chest_set;
     status.seq_state = seq_state;
   end
 
   // Track the channel estimate of each context for the checks below
   logic [1:0] chest_ready_q;
+  logic drained_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -651,6 +678,17 @@ module ck_ofdm_rx
       if (chest_done) begin
         chest_ready_q[chest_pkt] <= 1'b1;
       end
+    end
+  end
+
+  // Note the span from a drain's end to the next window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained_q <= 1'b0;
+    end else if (drain_start || win_first) begin
+      drained_q <= 1'b0;
+    end else if (drain_left_q == DRAIN_W'(1'b1)) begin
+      drained_q <= 1'b1;
     end
   end
 
@@ -671,5 +709,9 @@ module ck_ofdm_rx
         fft_exp == {NUM_ANT{fft_exp[0]}} && fft_tag == {NUM_ANT{fft_tag[0]}});
   freeze_and_release_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(agc_freeze && agc_release));
+  nothing_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drained_q |-> !(fft_valid[0] || sym_ready || pil_valid || chest_done || pilh_valid ||
+        |corr_valid || trk_valid || slip_valid || beat_valid));
 
 endmodule

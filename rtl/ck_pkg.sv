@@ -52,6 +52,10 @@ package ck_pkg;
   localparam int unsigned ALIGN_DEPTH = 1024;
   localparam int unsigned ALIGN_CUT_LEAD = ALIGN_DEPTH - 3;
 
+  // Cycles after a disable in which the units below the framer empty
+  localparam int unsigned DRAIN_CYCLES = 1024;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES);
+
   // Shared block latencies
   localparam int unsigned MUL_LATENCY = 2;
   localparam int unsigned CMUL_LATENCY = 3;
