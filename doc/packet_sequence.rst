@@ -55,22 +55,21 @@ Normal packet
 -------------
 
 After enable is set, the sequencer moves from idle to search and arms the
-detector. At the trigger (``agc_freeze``) the committed packet settings are
-copied into the context slot of the next packet bit, that bit becomes the
-current packet, and the state moves to acquisition. The plateau fall
-(``fall_valid``) opens the fine search. A decision that passes the sync
-checks moves the state to run, and the next trigger will take the other
-packet bit.
+detector. At the detector's trigger the sequencer strobes ``agc_freeze``, the
+committed packet settings are copied into the context slot of the next packet
+bit, that bit becomes the current packet, and the state moves to acquisition.
+The plateau fall (``fall_valid``) opens the fine search. A decision that
+passes the sync checks moves the state to run, and the next trigger will take
+the other packet bit.
 
 In run the sequencer counts the packet's symbols as they enter the input. The
 packet ends at ``R = start + backoff + 512 + (num_data + 1) * P``, the first
 sample after the body of its last data symbol, moved by one sample for every
 slip the framer has accepted, where ``start`` is the first sample of the LS1
 window. Two cycles after the input has delivered sample ``R - 1`` the
-sequencer strobes ``rearm`` and ``agc_release``, counts the packet, and
-returns to search. The detector can therefore trigger on a packet that
-follows directly, while the framer is still issuing the last windows of the
-previous one.
+sequencer strobes ``rearm`` and ``agc_release`` and returns to search. The
+detector can therefore trigger on a packet that follows directly, while the
+framer is still issuing the last windows of the previous one.
 
 Resume pair
 -----------
@@ -120,15 +119,14 @@ Events
      - idle
      - search
      - none
-   * - trigger (``agc_freeze``)
+   * - trigger
      - search
      - acquisition
-     - detection counted
+     - detection counted, ``agc_freeze``
    * - false trigger (``false_trig``)
      - acquisition
      - search
-     - false trigger counted, the detector releases the gain and re-arms
-       itself
+     - false trigger counted, ``agc_release``, the detector re-arms itself
    * - plateau fall (``fall_valid``)
      - acquisition
      - fine search
@@ -144,7 +142,8 @@ Events
    * - last sample of the packet entered
      - run
      - search
-     - packet counted, ``agc_release``, ``rearm``
+     - ``agc_release``, ``rearm`` (the packet is counted when its last window
+       has been issued)
    * - enable cleared
      - any but idle
      - idle
@@ -154,13 +153,34 @@ An event that does not belong to the current state is ignored. The detector
 and fine timing produce their events only in the states shown, and the
 sequencer checks this with assertions.
 
-The detector can trigger on sample 0 of a pair and abandon that trigger on
-sample 1, so that ``agc_freeze`` and ``false_trig`` arrive in the same cycle
-in search. The sequencer then counts both the detection and the false
-trigger and stays in search. It also takes over the release, because the
-detector's own ``agc_release`` would meet the freeze. The receiver passes
-the detector's release to the port only in cycles without a freeze, and the
-sequencer strobes ``agc_release`` in the next cycle instead.
+Gain strobes
+------------
+
+The sequencer drives both gain strobes, and the receiver passes them to its
+ports unchanged. The sequencer keeps a record of whether the gain is frozen
+at the ports. A freeze is given only while the gain is free and a release
+only while it is frozen, so the strobes alternate, starting with a freeze,
+and never meet. The gain is frozen throughout acquisition, fine search and
+run. A freeze and the release of a false trigger come in the cycle of the
+detector's event. A release after a sync failure, a packet end or a disable
+comes one cycle after the event.
+
+The detector can see a trigger and a false trigger in one pair, on its two
+samples. Bit 0 of the detector's ``trig_sidx`` gives the order. A trigger on
+sample 0 comes before the false trigger, and a trigger on sample 1 comes
+after it. The sequencer counts both events in either order.
+
+* A trigger followed by its own false trigger can come only in search. The
+  sequencer freezes the gain in that cycle, stays in search, and releases
+  the gain in the next cycle.
+* If the next pair brings a new trigger, that release is not given. The gain
+  stays frozen, no freeze is strobed, and the new acquisition continues with
+  it. If the next pair again holds a trigger and its false trigger, no strobe
+  is given and the release is still owed.
+* A false trigger followed by a new trigger can come only in acquisition.
+  The sequencer strobes nothing, copies the committed settings into the
+  current packet's slot (the packet bit stays the same, as after any false
+  trigger), and stays in acquisition to follow the new trigger.
 
 Packet bits
 -----------
@@ -185,14 +205,34 @@ normally.
 Enable cleared
 --------------
 
-Clearing enable stops the receiver at once. The sequencer goes to idle,
-strobes ``seq_abort`` to fine timing and the framer, and releases the gain if
-a trigger has frozen it and no release has followed, including a trigger in
-the same cycle. The framer issues no further window. A window that it has
-already started completes its 256 cycles, so the FFT never sees a partial
-window, and the units below discard it under their own rules for a disabled
-receiver. When you set enable again, the sequencer starts in search with
-the committed settings.
+Clearing enable stops the receiver at once. Take ``w`` as the cycle of the
+access phase of the write that clears ENABLE. The sequencer sees enable low
+from cycle ``w + 1``, goes to idle, and strobes ``seq_abort`` to fine timing
+and the framer in ``w + 2``. If a packet holds the gain frozen, the release
+comes in ``w + 2``, or in ``w + 1`` with a false trigger in that cycle. A
+trigger in ``w + 1`` is frozen and released one cycle later, and it is not
+counted. The framer issues no further window. A window that it has already
+started completes its 256 cycles, so the FFT never sees a partial window.
+
+The units below the framer still finish the windows that were issued. To keep
+any of that work from reaching a later packet, the receiver drains for 1,024
+cycles, from ``w + 1`` to ``w + 1024``, whatever you write to ENABLE in that
+time. During the drain:
+
+* the sequencer stays idle, so the detector searches nothing,
+* no beat enters the symbol buffer, and committed beats already in it are
+  still delivered,
+* FFT_OVF, the block exponent, the residual frequency and the smoothing set
+  take no event of those units.
+
+STATE reads idle during the drain, and CTRL.ENABLE reads what you wrote. If
+you set enable again with a write in cycle ``w'``, the sequencer leaves idle
+in cycle ``max(w' + 2, w + 1026)`` and starts in search with the committed
+settings. The detector searches from the pair presented in that cycle, so a
+packet that arrives during the drain can be missed. Beats enter the symbol
+buffer again from cycle ``max(w' + 1, w + 1025)``. Every write that clears
+ENABLE while it is set starts a new drain, also during a drain. There is no
+drain after reset.
 
 Reset
 -----

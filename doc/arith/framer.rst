@@ -310,6 +310,25 @@ Cut packets below the framer
    between the passes of two symbols, so no beat arrives in the cycle in
    which the symbol buffer's enable is held low. Assertions check both.
 
+Drain after a disable
+   The top level counts ``DRAIN_CYCLES`` cycles from the first cycle in which
+   ENABLE is low after it was high. The packet sequence document gives the
+   length and the cycles. While the drain lasts, the sequencer's ``enable``
+   input is held low, the symbol buffer's ``enable`` input is held low, the
+   equalizer's beats are hidden from ``ck_cut_end``, and the status events of
+   FFT_OVF, the block exponent, the residual frequency and the smoothing set
+   are dropped. Each such fall of ENABLE restarts the count.
+
+   The framer issues its last window in ``w + 1`` at the latest, and the
+   window's first pair reaches the FFT four cycles later. The FFT's outputs
+   end 302 + 256 cycles after that first pair, ``sym_ready`` follows 2 cycles
+   later, and the equalizer's last beat comes at most 308 cycles after
+   ``sym_ready``. The units are therefore empty about 870 cycles after the
+   disable, well inside the drain. An assertion checks that, from the end of a
+   drain to the next ``win_first``, none of ``fft_valid``, ``sym_ready``,
+   ``pil_valid``, ``chest_done``, ``pilh_valid``, ``corr_valid``,
+   ``trk_valid``, ``slip_valid`` and the equalizer's ``beat_valid`` is high.
+
 Packet sequencer
 ----------------
 
@@ -319,8 +338,9 @@ the events that move between them. The rules that a model needs are these.
 
 Packet bit and contexts
    The sequencer keeps ``fill_pkt``, the bit that the next detected packet
-   receives, 0 after reset. At ``agc_freeze`` in search, ``ctx_slots[fill_pkt]``
-   is loaded with ``ctx_next`` and ``cur_pkt`` is set to ``fill_pkt``. A
+   receives, 0 after reset. At every trigger that it takes, in search or after
+   a false trigger in one pair in acquisition, ``ctx_slots[fill_pkt]`` is
+   loaded with ``ctx_next`` and ``cur_pkt`` is set to ``fill_pkt``. A
    decision with ``dec_ok`` set in fine search sets ``fill_pkt`` to the other
    bit. A packet that ends with a false trigger or a sync failure leaves
    ``fill_pkt`` unchanged, so its slot is reused, and the slot of a packet
@@ -360,33 +380,59 @@ Re-arm index
    a sync failure.
 
 Strobes
-   Every strobe of the sequencer is registered and high in the cycle after
-   the event that causes it.
+   Every strobe of the sequencer other than the gain strobes is registered
+   and high in the cycle after the event that causes it.
 
    .. list-table::
       :header-rows: 1
-      :widths: 36 64
+      :widths: 50 50
 
       * - Event in cycle ``t``
         - Strobes in cycle ``t + 1``
-      * - ``agc_freeze`` in search, enable high
+      * - ``trigger`` in search, or ``trigger`` with ``false_trig`` in
+          acquisition, enable high
         - ``stat_detect``
-      * - ``false_trig`` in acquisition, enable high
-        - ``stat_false_trig`` (the detector strobes ``agc_release`` itself)
+      * - ``false_trig`` in search with ``trigger``, or in acquisition,
+          enable high
+        - ``stat_false_trig``
       * - ``dec_valid`` with ``dec_ok`` clear in fine search, enable high
-        - ``stat_sync_fail``, ``agc_release``, ``rearm``
+        - ``stat_sync_fail``, ``rearm``
       * - final bound passed in run, enable high
-        - ``stat_packet``, ``agc_release``, ``rearm``
-      * - enable low in acquisition, fine search or run, or in search with
-          ``agc_freeze`` in the same cycle
-        - ``seq_abort``, and ``agc_release`` except in acquisition with
-          ``false_trig`` in the same cycle
-      * - enable low in search without ``agc_freeze``
+        - ``rearm``
+      * - enable low in any state but idle
         - ``seq_abort``
 
-   A detection in the cycle in which enable is cleared is not counted, but
-   its freeze is answered with a release, so freeze and release always
-   alternate at the block's ports.
+   In acquisition, ``trigger`` with ``false_trig`` is a false trigger
+   followed by a new trigger in one pair. The state stays acquisition. In
+   search, the pair is a trigger followed by its own false trigger, and the
+   state stays search.
+
+Gain strobes
+   The sequencer keeps the port level ``G``, set while the gain is frozen at
+   the ports and 0 after reset. With the state ``S`` and the detector's
+   ``trigger`` and ``false_trig`` of the same cycle, the strobes are
+   combinational.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 20 80
+
+      * - Strobe
+        - High when
+      * - ``agc_freeze``
+        - ``S`` is search, ``trigger`` is high and ``G`` is clear
+      * - ``agc_release``
+        - ``S`` is acquisition with ``false_trig`` high and ``trigger`` low,
+          or ``G`` is set and ``S`` is idle, or ``G`` is set and ``S`` is
+          search with ``trigger`` low
+
+   ``G`` is set by ``agc_freeze`` and cleared by ``agc_release``. It is set in
+   every cycle of acquisition, fine search and run. The rule does not read
+   enable. ``trig_sample``, bit 0 of the detector's ``trig_sidx``, is read
+   only by assertions. They check that ``trigger`` with ``false_trig`` comes
+   with ``trig_sample`` clear in search and set in acquisition, that
+   ``trigger`` comes only in search and acquisition, and that the strobes
+   alternate.
 
 Latencies
 ---------
@@ -513,9 +559,12 @@ Ports
    * - ``smp_valid``, ``smp_pidx``
      - in
      - input stream position
-   * - ``agc_freeze``, ``false_trig``, ``fall_valid``
+   * - ``trigger``, ``false_trig``, ``fall_valid``
      - in
      - detector events
+   * - ``trig_sample``
+     - in
+     - sample of the pair that carries the trigger, for the assertions
    * - ``dec_valid``, ``dec_ok``, ``dec_start_sidx``
      - in
      - fine-timing decision
@@ -531,13 +580,13 @@ Ports
    * - ``seq_abort``
      - out
      - enable cleared, to fine timing and the framer
-   * - ``agc_release``
+   * - ``agc_freeze``, ``agc_release``
      - out
-     - acquisition ended, ORed at the top with the detector's release
+     - gain strobes, passed to the block's ports
    * - ``ant_mask``
      - out
      - active antenna mask for the input stage
    * - ``stat_state``, ``stat_detect``, ``stat_false_trig``,
-       ``stat_sync_fail``, ``stat_packet``
+       ``stat_sync_fail``
      - out
      - sequencer state and counter strobes
