@@ -11,7 +11,7 @@ module ck_detect
     input  logic                          rst_n,
     input  logic                          smp_valid,
     input  logic            [ PIDX_W-1:0] smp_pidx,
-    input  ck_sample_pair_t               smp_data   [CFG.num_ant],
+    input  ck_sample_pair_t               smp_data  [CFG.num_ant],
     input  logic                          arm,
     input  logic                          rearm,
     input  logic            [ PIDX_W-1:0] rearm_pidx,
@@ -20,7 +20,6 @@ module ck_detect
     output logic                          agc_freeze,
     output logic            [ SIDX_W-1:0] trig_sidx,
     output logic                          false_trig,
-    output logic                          agc_release,
     output logic                          acq_valid,
     output logic signed     [ANGLE_W-1:0] acq_angle,
     output logic signed     [  NCO_W-1:0] acq_incr,
@@ -42,6 +41,8 @@ module ck_detect
   localparam int unsigned ACC_LO_W = DET_ACC_W / 2;
   localparam int unsigned ACC_HI_W = DET_ACC_W - ACC_LO_W;
   localparam int unsigned ANGLE_STAGE = ACC_STAGE + CORDIC_LATENCY;
+  localparam int unsigned EVENT_LATENCY = CTRL_STAGE + 2;
+  localparam int unsigned ACQ_LATENCY = ANGLE_STAGE + 1;
 
   // Input stage and history
   logic in_valid_q;
@@ -87,6 +88,9 @@ module ck_detect
   logic trigger_second_q;
   logic abandon_q;
   logic fall_q;
+  logic freeze_out_q;
+  logic false_out_q;
+  logic fall_out_q;
   logic [PIDX_W-1:0] event_pidx_q;
   logic [RUN_W-1:0] hold_setting;
   logic [SINCE_W-1:0] length_setting;
@@ -113,6 +117,7 @@ module ck_detect
   logic signed [DET_ACC_W-1:0] acc_total[2];
   logic clear_d3_q;
   logic [ANGLE_STAGE:ACC_STAGE] angle_valid_q;
+  logic acq_out_q;
   logic signed [ANGLE_W-1:0] angle;
   logic signed [DET_CORDIC_IN_W+1:0] magnitude;
 
@@ -234,24 +239,29 @@ module ck_detect
     end
   end
 
+  // Empty both delay lines whenever arm is low
+  // A pair taken before a cycle with arm low must raise no event, so its arm bit goes with the rest.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arm_pipe_q   <= '0;
       rearm_pipe_q <= '0;
+    end else if (!arm) begin
+      arm_pipe_q   <= '0;
+      rearm_pipe_q <= '0;
     end else begin
-      arm_pipe_q   <= {arm_pipe_q[CTRL_STAGE-2:0], arm};
+      arm_pipe_q   <= {arm_pipe_q[CTRL_STAGE-2:0], 1'b1};
       rearm_pipe_q <= {rearm_pipe_q[CTRL_STAGE-2:0], rearm};
     end
   end
 
-  assign arm_now   = arm_pipe_q[CTRL_STAGE-1];
+  assign arm_now   = arm && arm_pipe_q[CTRL_STAGE-1];
   assign rearm_now = rearm_pipe_q[CTRL_STAGE-1];
 
   // Hold the resume pair of the oldest rearm in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resume_pidx_q <= '0;
-    end else if (rearm && !(|rearm_pipe_q) && !rearm_wait_q) begin
+    end else if (arm && rearm && !(|rearm_pipe_q) && !rearm_wait_q) begin
       resume_pidx_q <= rearm_pidx;
     end
   end
@@ -301,17 +311,16 @@ module ck_detect
       .idle      (ctrl_idle)
   );
 
-  // Register the events, then emit the strobes from registers
+  // Register the events twice, dropping them whenever arm is low
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trigger_q <= 1'b0;
       trigger_second_q <= 1'b0;
       abandon_q <= 1'b0;
       fall_q <= 1'b0;
-      agc_freeze <= 1'b0;
-      false_trig <= 1'b0;
-      agc_release <= 1'b0;
-      fall_valid <= 1'b0;
+      freeze_out_q <= 1'b0;
+      false_out_q <= 1'b0;
+      fall_out_q <= 1'b0;
       trig_sidx <= '0;
       fall_sidx <= '0;
     end else begin
@@ -319,10 +328,9 @@ module ck_detect
       trigger_second_q <= trigger[1];
       abandon_q <= |abandon;
       fall_q <= |fall;
-      agc_freeze <= trigger_q;
-      false_trig <= abandon_q;
-      agc_release <= abandon_q;
-      fall_valid <= fall_q;
+      freeze_out_q <= trigger_q && arm;
+      false_out_q <= abandon_q && arm;
+      fall_out_q <= fall_q && arm;
       if (trigger_q) begin
         trig_sidx <= {event_pidx_q, trigger_second_q};
       end
@@ -331,6 +339,12 @@ module ck_detect
       end
     end
   end
+
+  // Silence the strobes in a cycle with arm low
+  // The gate sits after the registers because arm can fall in the very cycle a strobe leaves.
+  assign agc_freeze = freeze_out_q && arm;
+  assign false_trig = false_out_q && arm;
+  assign fall_valid = fall_out_q && arm;
 
   always_ff @(posedge clk) begin
     event_pidx_q <= pidx_pipe_q[CTRL_STAGE-2];
@@ -431,11 +445,13 @@ module ck_detect
   // Turn the angle into the derotation step
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acq_valid <= 1'b0;
+      acq_out_q <= 1'b0;
     end else begin
-      acq_valid <= angle_valid_q[ANGLE_STAGE] && arm_now;
+      acq_out_q <= angle_valid_q[ANGLE_STAGE] && arm_now;
     end
   end
+
+  assign acq_valid = acq_out_q && arm;
 
   always_ff @(posedge clk) begin
     acq_angle <= angle;
@@ -444,11 +460,40 @@ module ck_detect
 
   // Assertions
 `ifndef SYNTHESIS
-  property p_release_with_false;
-    @(posedge clk) disable iff (!rst_n) false_trig == agc_release;
+  localparam int unsigned ARMED_W = $clog2(ACQ_LATENCY + 1);
+
+  // Count the cycles since arm was last low
+  logic [ARMED_W-1:0] armed_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_cycles_q <= '0;
+    end else if (!arm) begin
+      armed_cycles_q <= '0;
+    end else if (armed_cycles_q != ARMED_W'(ACQ_LATENCY)) begin
+      armed_cycles_q <= armed_cycles_q + 1'b1;
+    end
+  end
+
+  property p_silent_while_disarmed;
+    @(posedge clk) disable iff (!rst_n)
+      !arm |-> !agc_freeze && !false_trig && !fall_valid && !acq_valid;
   endproperty
-  assert property (p_release_with_false)
-  else $error("ck_detect: false_trig and agc_release differ");
+  assert property (p_silent_while_disarmed)
+  else $error("ck_detect: event while arm is low");
+
+  property p_no_strobe_before_disarm;
+    @(posedge clk) disable iff (!rst_n)
+      agc_freeze || false_trig || fall_valid |-> armed_cycles_q >= ARMED_W'(EVENT_LATENCY);
+  endproperty
+  assert property (p_no_strobe_before_disarm)
+  else $error("ck_detect: strobe of a pair taken before arm was low");
+
+  property p_no_estimate_before_disarm;
+    @(posedge clk) disable iff (!rst_n) acq_valid |-> armed_cycles_q >= ARMED_W'(ACQ_LATENCY);
+  endproperty
+  assert property (p_no_estimate_before_disarm)
+  else $error("ck_detect: estimate of a pair taken before arm was low");
 
   property p_no_events_idle;
     @(posedge clk) disable iff (!rst_n) ctrl_idle && !arm_now |-> ##2 !agc_freeze && !fall_valid;

@@ -28,7 +28,6 @@ module ck_detect_tb;
   logic agc_freeze;
   logic [SIDX_W-1:0] trig_sidx;
   logic false_trig;
-  logic agc_release;
   logic acq_valid;
   logic signed [ANGLE_W-1:0] acq_angle;
   logic signed [NCO_W-1:0] acq_incr;
@@ -66,10 +65,9 @@ module ck_detect_tb;
     trig_sidx,
     acq_incr,
     acq_angle,
-    3'b000,
+    4'b0000,
     fall_valid,
     acq_valid,
-    agc_release,
     false_trig,
     agc_freeze
   };
@@ -77,25 +75,24 @@ module ck_detect_tb;
   ck_detect #(
       .CFG(CFG)
   ) u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .smp_valid  (smp_valid),
-      .smp_pidx   (smp_pidx),
-      .smp_data   (smp_data),
-      .arm        (arm),
-      .rearm      (rearm),
-      .rearm_pidx (smp_pidx),
-      .par        (par),
-      .short_coef (short_coef),
-      .agc_freeze (agc_freeze),
-      .trig_sidx  (trig_sidx),
-      .false_trig (false_trig),
-      .agc_release(agc_release),
-      .acq_valid  (acq_valid),
-      .acq_angle  (acq_angle),
-      .acq_incr   (acq_incr),
-      .fall_valid (fall_valid),
-      .fall_sidx  (fall_sidx)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .smp_valid (smp_valid),
+      .smp_pidx  (smp_pidx),
+      .smp_data  (smp_data),
+      .arm       (arm),
+      .rearm     (rearm),
+      .rearm_pidx(smp_pidx),
+      .par       (par),
+      .short_coef(short_coef),
+      .agc_freeze(agc_freeze),
+      .trig_sidx (trig_sidx),
+      .false_trig(false_trig),
+      .acq_valid (acq_valid),
+      .acq_angle (acq_angle),
+      .acq_incr  (acq_incr),
+      .fall_valid(fall_valid),
+      .fall_sidx (fall_sidx)
   );
 
   ck_unit_port #(

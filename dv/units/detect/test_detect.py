@@ -16,6 +16,7 @@ PAIR_W = 48
 DATA_AT = COEF_AT + 256
 EVENT_LATENCY = 22
 ACQ_LATENCY = 44
+ARM_DROP_OFFSETS = range(-1, EVENT_LATENCY + 2)
 SAMPLE_RATE = air.SAMPLE_RATE
 SPACING = air.SUBCARRIER_SPACING
 SIDX_MOD = 1 << 16
@@ -132,30 +133,46 @@ def rtl_events(lines):
         if flags & 1:
             events.append((index, "agc_freeze", trig))
         if flags & 2:
-            assert flags & 4, f"false_trig without agc_release in cycle {index}"
             events.append((index, "false_trig", None))
-        if flags & 4 and not flags & 2:
-            raise AssertionError(f"agc_release without false_trig in cycle {index}")
-        if flags & 8:
+        if flags & 4:
             events.append((index, "acq_valid", (angle, incr)))
-        if flags & 16:
+        if flags & 8:
             events.append((index, "fall_valid", fall))
     return events
 
 
-def expected_events(found, pair_cycle, first=0):
-    """Output cycle and value of every model strobe, for samples counted from first."""
+def disarmed_cycles(stream, pair_cycle):
+    """Cycles that present a pair with arm low, in order."""
+    levels = stream.arm_levels()
+    return np.array([cycle for pair, cycle in enumerate(pair_cycle) if not levels[2 * pair]], np.int64)
+
+
+def armed_through(cycle, latency, low_cycles):
+    """Whether arm stays high from the cycle of a pair until its event leaves."""
+    position = np.searchsorted(low_cycles, cycle)
+    return position == len(low_cycles) or low_cycles[position] > cycle + latency
+
+
+def expected_events(found, pair_cycle, first=0, low_cycles=()):
+    """Output cycle and value of every model strobe, for samples counted from first.
+
+    A strobe is lost when arm is low in any cycle from its pair's to its own.
+    """
+    low_cycles = np.asarray(low_cycles, np.int64)
+    latency = {"agc_freeze": EVENT_LATENCY, "false_trig": EVENT_LATENCY, "fall_valid": EVENT_LATENCY,
+               "acq_valid": ACQ_LATENCY}
     events = []
     for event in found.events:
         cycle = pair_cycle[(event.strobe + first) // 2]
-        if event.kind == "agc_freeze":
-            events.append((cycle + EVENT_LATENCY, event.kind, (event.sample + first) % SIDX_MOD))
+        if not armed_through(cycle, latency[event.kind], low_cycles):
+            continue
+        out = cycle + latency[event.kind]
+        if event.kind in ("agc_freeze", "fall_valid"):
+            events.append((out, event.kind, (event.sample + first) % SIDX_MOD))
         elif event.kind == "false_trig":
-            events.append((cycle + EVENT_LATENCY, event.kind, None))
-        elif event.kind == "acq_valid":
-            events.append((cycle + ACQ_LATENCY, event.kind, event.value))
-        elif event.kind == "fall_valid":
-            events.append((cycle + EVENT_LATENCY, event.kind, (event.sample + first) % SIDX_MOD))
+            events.append((out, event.kind, None))
+        else:
+            events.append((out, event.kind, event.value))
     return sorted(events, key=lambda e: (e[0], e[1]))
 
 
@@ -166,7 +183,8 @@ def model_events(stream, first, last, pair_cycle):
     met = detect.metrics(samples, stream.coef, stream.settings)
     found = detect.run(samples, stream.coef, stream.settings, arm=stream.arm_levels()[first:last],
                        rearm=rearm, met=met)
-    return met, found, expected_events(found, pair_cycle, first)
+    low_cycles = disarmed_cycles(stream, pair_cycle)
+    return met, found, expected_events(found, pair_cycle, first, low_cycles)
 
 
 def check_decisions(name, out, met):
@@ -325,6 +343,75 @@ async def timeout_arm_and_rearm(dut):
     assert "false_trig" in kinds[:4] and kinds[1] == "acq_valid", "control: fall timeout not taken after acquisition"
     assert "fall_valid" not in kinds, "control: a fall was reported despite the timeout"
     assert kinds.count("acq_valid") == 1, "control: an acquisition survived the arm level going low"
+
+
+def arm_drop_stream(width, rng):
+    """Packets and cut preambles, each with arm dropped for width cycles at one offset after an event's pair."""
+    stream = Stream()
+    noise_rms = air.DEFAULT_RMS * 10 ** (-10 / 20)
+    targets = []
+
+    # Lay out one packet and one cut preamble per offset
+    for index, offset in enumerate(ARM_DROP_OFFSETS):
+        stream.noise(200, noise_rms, rng)
+        first = stream.samples.shape[1]
+        _, samples = packet_samples(1.0e6, 10.0, 50 + index, lead=0, tail=0, num_data=0)
+        stream.append(samples[:, :1300])
+        last = stream.samples.shape[1]
+        targets += [("agc_freeze", first, last, offset), ("fall_valid", first, last, offset)]
+        stream.rearm_here()
+        stream.noise(200, noise_rms, rng)
+        first = stream.samples.shape[1]
+        _, samples = packet_samples(-1.0e6, 10.0, 80 + index, lead=0, tail=0)
+        stream.append(samples[:, :300])
+        targets.append(("false_trig", first, first + 500, offset))
+    stream.noise(200, noise_rms, rng)
+
+    # Drop arm after each target event in turn, as the model places it
+    met = detect.metrics(stream.samples, stream.coef, stream.settings)
+    drops = []
+    for kind, first, last, offset in targets:
+        found = detect.run(stream.samples, stream.coef, stream.settings, arm=stream.arm_levels(),
+                           rearm=stream.rearm_samples, met=met)
+        event = next((e for e in found.events if e.kind == kind and first <= e.strobe < last), None)
+        assert event is not None, f"arm drop: no {kind} in samples {first} to {last}"
+        pair = event.strobe // 2
+        stream.disarm(2 * (pair + offset), 2 * (pair + offset + width))
+        drops.append((kind, pair, pair + offset))
+    return stream, drops
+
+
+@cocotb.test()
+async def arm_drop_before_events(dut):
+    """Arm low for one or two cycles while an event is in flight drops it, and the search restarts at the next armed pair."""
+    rng = named_rng("detect/arm_drop", 0)
+    for width in (1, 2):
+        name = f"arm drop {width}"
+        stream, drops = arm_drop_stream(width, rng)
+        found = await run_stream(dut, name, stream)
+
+        # Check that the sweep drops every event in flight and keeps the rest
+        _, pair_cycle, _ = pack(stream)
+        _, _, expected = model_events(stream, 0, stream.length, pair_cycle)
+        kept = {(kind, cycle - EVENT_LATENCY) for cycle, kind, _ in expected}
+        for kind, pair, low in drops:
+            if low < pair:
+                continue
+            lost = (kind, pair) not in kept
+            assert lost == (low <= pair + EVENT_LATENCY), \
+                f"{name}: {kind} of pair {pair} with arm low at pair {low} is {'lost' if lost else 'kept'}"
+
+        # Check that a trigger dropped in flight is followed by a new search
+        retriggers = 0
+        for kind, pair, low in drops:
+            if kind != "agc_freeze" or low < pair:
+                continue
+            resume = 2 * (low + width)
+            later = [e.sample for e in found.events if e.kind == "agc_freeze" and e.sample >= resume]
+            assert later and later[0] - resume < 200, f"{name}: no trigger after arm returned at sample {resume}"
+            retriggers += 1
+        dut._log.info("%s: %d drops, %d searches resumed inside a preamble, %d of %d model events kept",
+                      name, len(drops), retriggers, len(expected), len(found.events))
 
 
 @cocotb.test()
