@@ -30,7 +30,7 @@ Ports
      - Sample stream from the input stage.
    * - ``arm``
      - in
-     - Level. Low holds the detector idle.
+     - Level. Low empties the detector and holds it idle.
    * - ``rearm``
      - in
      - Strobe. Returns the detector from done to search.
@@ -50,9 +50,9 @@ Ports
    * - ``trig_sidx``
      - out
      - Sample index of the trigger sample, valid with ``agc_freeze``.
-   * - ``false_trig``, ``agc_release``
+   * - ``false_trig``
      - out
-     - Strobes, always together, when a trigger is abandoned.
+     - Strobe when a trigger is abandoned.
    * - ``acq_valid``
      - out
      - Strobe when the coarse estimate is ready.
@@ -202,11 +202,15 @@ The control takes the samples one at a time in order, two per cycle, in the
 states idle, search, accumulate, fall and done. Let ``hold`` be
 ``max(1, plateau_hold)`` and ``len`` be ``max(1, acc_len)``.
 
-Before the samples of a cycle are taken, ``arm`` low sends the detector to
-idle (it takes no sample while idle and emits nothing), ``arm`` high in idle
-enters search, and ``rearm`` in done enters search. This happens in every
-cycle, whether or not it carries a pair. ``rearm`` in any other state is
-ignored. Entering search clears the run count.
+Before the samples of a cycle are taken, ``arm`` high in idle enters
+search, and ``rearm`` in done enters search. This happens in every cycle,
+whether or not it carries a pair. ``rearm`` in any other state is ignored.
+Entering search clears the run count.
+
+A cycle with ``arm`` low empties every stage of the detector and returns
+the control to idle, which also ends any accumulation, angle or re-arm in
+flight. The detector takes no sample while idle, and its search starts
+again at the first pair presented with ``arm`` high.
 
 Search
    The run count grows by one for a plateau sample and is cleared by any
@@ -242,15 +246,15 @@ Done
    can come before the resume pair, and the detector then waits for it, so
    the search resumes at the same pair whatever the gaps.
 
-A false trigger strobes ``false_trig`` and ``agc_release`` and enters search
-with a cleared run count, so the next sample is already searched. A pair can
-hold at most one trigger and one false trigger. When both fall in the same
+A false trigger strobes ``false_trig`` and enters search with a cleared run
+count, so the next sample is already searched. A pair can hold at most one
+trigger and one false trigger. When both fall in the same
 pair, ``agc_freeze`` and ``false_trig`` are strobed in the same cycle, and
 ``trig_sidx`` tells whether the trigger came first (sample 0) or second
 (sample 1). With ``plateau_hold`` and ``acc_len`` above one a false trigger
-always follows its own trigger. The detector's ``agc_release`` then meets its
-``agc_freeze``, and the receiver moves that release to the next cycle at its
-port.
+always follows its own trigger. The detector has no gain release of its own,
+because the packet sequencer drives both gain strobes from these events, as
+the section Packet sequencer describes.
 
 The settings are registered once before use, and ``Q`` follows the table
 through three registers, so a change of ``par`` or ``short_coef`` reaches the
@@ -293,15 +297,18 @@ Cycles are counted from the cycle in which a pair is presented on
    * - ``arm`` and ``rearm`` take effect for the pair presented in the same
        cycle
      - 0
-   * - ``agc_freeze``, ``false_trig``, ``agc_release``, ``fall_valid`` for a
-       sample of the pair
+   * - ``agc_freeze``, ``false_trig``, ``fall_valid`` for a sample of the
+       pair
      - 22
    * - ``acq_valid`` for a pair that holds sample ``t+len``
      - 44
 
 ``arm`` and ``rearm`` travel down a delay line beside the samples, so the
-stated alignment holds whatever the input gaps. When ``arm`` goes low after
-the end of the accumulation, the pending ``acq_valid`` is suppressed.
+stated alignment holds whatever the input gaps. An event leaves only when
+``arm`` is high in every cycle from the one that presented its pair up to
+and including the one in which the event leaves. No event therefore leaves
+in a cycle with ``arm`` low, and such a cycle drops the events of every pair
+presented before it.
 
 Structure
 ---------
