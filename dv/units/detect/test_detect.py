@@ -393,11 +393,11 @@ async def arm_drop_before_events(dut):
         # Check that the sweep drops every event in flight and keeps the rest
         _, pair_cycle, _ = pack(stream)
         _, _, expected = model_events(stream, 0, stream.length, pair_cycle)
-        kept = {(kind, cycle - EVENT_LATENCY) for cycle, kind, _ in expected}
+        kept = {(kind, cycle) for cycle, kind, _ in expected}
         for kind, pair, low in drops:
             if low < pair:
                 continue
-            lost = (kind, pair) not in kept
+            lost = (kind, pair_cycle[pair] + EVENT_LATENCY) not in kept
             assert lost == (low <= pair + EVENT_LATENCY), \
                 f"{name}: {kind} of pair {pair} with arm low at pair {low} is {'lost' if lost else 'kept'}"
 
