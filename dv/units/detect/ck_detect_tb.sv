@@ -65,10 +65,9 @@ module ck_detect_tb;
     trig_sidx,
     acq_incr,
     acq_angle,
-    3'b000,
+    4'b0000,
     fall_valid,
     acq_valid,
-    1'b0,
     false_trig,
     agc_freeze
   };
