@@ -366,6 +366,7 @@ module ck_ofdm_rx
       .slip_pkt       (slip_ack_req.pkt),
       .slip_late      (slip_ack_req.late),
       .slip_win       (slip_ack_win),
+      .seq_abort      (seq_abort),
       .rot_valid      (rot_valid),
       .rot_pidx       (rot_pidx),
       .rot_data       (rot_data),
