@@ -122,6 +122,7 @@ class PacketResult:
     end: int = None
     rearm: int = None
     cut: tuple = None
+    decided: int = None
 
 
 @dataclass
@@ -258,7 +259,7 @@ def acquire(masked, tables, config, metrics, search=0):
     m_c = ((decision.p1 + period) >> 1) + 256
     decision_cycle = max(rot_cycle(m_s) + TIMING_S_LATENCY, rot_cycle(m_c) + TIMING_CHECK_LATENCY)
     packet = PacketResult(trigger=acq.trigger, fall=acq.fall, angle=acq.angle, incr=acq.incr,
-                          decision=decision)
+                          decision=decision, decided=decision_cycle)
     return events, packet, first, decision_cycle
 
 
@@ -272,7 +273,7 @@ def receive(samples, tables, config, ready=None, enable=None):
     return receive_packets(samples, tables, [config], ready=ready, enable=enable)
 
 
-def receive_packets(samples, tables, configs, ready=None, enable=None):
+def receive_packets(samples, tables, configs, ready=None, enable=None, search=0):
     """Receive a capture with one committed configuration per packet.
 
     Packet i, counted over the acquisitions that reach a fine-timing
@@ -280,17 +281,20 @@ def receive_packets(samples, tables, configs, ready=None, enable=None):
     stays committed for every later packet. ready and enable give
     m_axis_tready and enable per cycle, as a sequence indexed by cycle or a
     dict, high where absent. Cycle c is the cycle in which the antenna ports
-    carry pair c. Enable acts on the symbol buffer only. A packet's antenna
-    mask holds from the second pair after the resume pair of the re-arm
-    before it. The first configuration's mask holds from the start.
+    carry pair c. A pattern that clears enable follows the rules of
+    ``enable.receive``. A packet's antenna mask holds from the second pair
+    after the resume pair of the re-arm before it. The first configuration's
+    mask holds from the start. The detector searches from sample search.
     """
     configs = list(configs)
+    if _low_cycles(enable):
+        from . import enable as enabling
+        return enabling.receive(samples, tables, configs, ready, enable)
     count = np.atleast_2d(np.asarray(samples)).shape[1]
     norm = normalizer(tables.pilot_bins)
     result = RxResult(saturated=saturated_pairs(samples, configs[0].ant_mask))
     prepared = {}
     framer = FramerState()
-    search = 0
     previous = None
     segments = [(0, configs[0].ant_mask)]
 
@@ -348,7 +352,7 @@ def _rerun_previous(result, previous, decision_cycle, norm, framer):
     number, masked, tables, config, first, own_decision, state, beats_from = previous
     old = result.packets[number]
     packet = PacketResult(trigger=old.trigger, fall=old.fall, angle=old.angle, incr=old.incr,
-                          decision=old.decision)
+                          decision=old.decision, decided=old.decided)
     state.decision_cycles.add(decision_cycle)
     _run_packet(masked, tables, config, norm, packet, first, own_decision, state)
     packet.end, packet.rearm = packet_end(packet, config, own_decision)

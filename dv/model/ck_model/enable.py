@@ -1,0 +1,195 @@
+"""Receiver enable and drain."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import rx as receiver
+
+DETECT_LATENCY = 22
+DRAIN_CYCLES = 1024
+
+# Detector events that the sequencer counts
+COUNTED = ("agc_freeze", "false_trig")
+
+
+@dataclass
+class Stretch:
+    """Cycles of a write that clears ENABLE (w), of the write that sets it again (w'), and of the resume."""
+    disable: int
+    enable: int
+
+    @property
+    def drain_end(self):
+        return self.disable + DRAIN_CYCLES
+
+    @property
+    def resume(self):
+        """Cycle whose pair the detector searches first, and in which the sequencer leaves idle."""
+        return max(self.enable + 2, self.drain_end + 2)
+
+    @property
+    def admit(self):
+        """First cycle in which the symbol buffer takes beats again."""
+        return max(self.enable + 1, self.drain_end + 1)
+
+
+@dataclass
+class EnableResult(receiver.RxResult):
+    strobes: list = field(default_factory=list)
+    stretches: list = field(default_factory=list)
+
+
+def stretches(enable):
+    """Runs of low ENABLE as stretches: low from w + 1 through w'."""
+    low = sorted(receiver._low_cycles(enable))
+    runs = []
+    for cycle in low:
+        if runs and cycle == runs[-1][1] + 1:
+            runs[-1][1] = cycle
+        else:
+            runs.append([cycle, cycle])
+    return [Stretch(disable=first - 1, enable=last) for first, last in runs]
+
+
+def symbol_enable(runs):
+    """Per-cycle enable of the symbol buffer: low while ENABLE is clear and through each drain."""
+    return {cycle: False for run in runs for cycle in range(run.disable + 1, run.admit)}
+
+
+def leave_cycle(kind, sample, hold):
+    """Cycle in which a detector event leaves, counted in taken pairs from the capture's start.
+
+    The detector's latency counts from the pair on smp_*, which the input stage
+    presents two cycles after the antenna ports.
+    """
+    if kind == "fall_valid":
+        sample += max(1, hold) - 1
+    return receiver.smp_cycle(sample) + DETECT_LATENCY
+
+
+def epoch_strobes(events, packets, cut=None):
+    """Gain strobes and counted events of one enabled stretch.
+
+    events are (kind, sample, leave cycle); a cut is the cycle w + 1 in which
+    the sequencer first sees ENABLE clear.
+    """
+    strobes = []
+    counted = []
+    last_freeze = None
+    for kind, sample, cycle in events:
+        if cut is not None and cycle > cut:
+            continue
+        seen = cut is None or cycle < cut
+        if kind == "agc_freeze":
+            strobes.append((cycle, "agc_freeze"))
+            last_freeze = cycle
+        elif kind == "false_trig":
+            strobes.append((cycle + 1 if cycle == last_freeze else cycle, "agc_release"))
+        if seen:
+            counted.append((kind, sample))
+
+    # Release after each sync failure and packet end that the sequencer saw
+    for packet in packets:
+        if not packet.decision.ok and (cut is None or packet.decided < cut):
+            strobes.append((packet.decided + 1, "agc_release"))
+            counted.append(("sync_fail", packet.decision.start))
+        elif packet.decision.ok and packet.rearm is not None and (cut is None or packet.rearm <= cut):
+            strobes.append((packet.rearm, "agc_release"))
+            counted.append(("pkt_end", packet.end))
+    strobes.sort()
+
+    # Release a gain still frozen when the sequencer goes idle
+    if cut is not None and strobes and strobes[-1][1] == "agc_freeze":
+        strobes.append((cut + 1, "agc_release"))
+    return strobes, counted
+
+
+def cut_packet(packet, cut):
+    """Keep what a disable seen in cycle cut leaves of a packet decided before it."""
+    packet.windows = [window for window in packet.windows if window.issue <= cut]
+    output = receiver.WINDOW_LATENCY + receiver.fft.LATENCY + receiver.fft.LANE_N
+    packet.overflow = [flag for flag, window in zip(packet.overflow, packet.windows) if window.issue + output < cut]
+    packet.beats = [beat for beat in packet.beats if beat["cycle"] < cut]
+    if packet.rearm is not None and packet.rearm > cut:
+        packet.end = packet.rearm = None
+    return packet
+
+
+def shift_packet(packet, cycles, samples):
+    """Move a packet's cycles and sample numbers from taken pairs to clock cycles."""
+    packet.trigger += samples
+    packet.fall += samples
+    packet.decided += cycles
+    for window in packet.windows:
+        window.issue += cycles
+        window.start += samples
+    for beat in packet.beats:
+        beat["cycle"] += cycles
+    if packet.end is not None:
+        packet.end += samples
+        packet.rearm += cycles
+    return packet
+
+
+def receive(samples, tables, configs, ready=None, enable=None):
+    """Receive a capture under an ENABLE pattern with the disable, drain and resume rules.
+
+    Pairs of cycles with ENABLE low are not taken. Each enabled stretch is
+    received on the pairs taken so far, so the detector's windows span the
+    stretches as the pairs enter it, and searches from the resume cycle.
+    Events leaving after the cycle that sees ENABLE clear are lost.
+    """
+    samples = np.atleast_2d(np.asarray(samples))
+    pairs = samples.shape[1] // 2
+    runs = stretches(enable)
+    hold = configs[0].detect.plateau_hold
+    taken = np.ones(pairs, bool)
+    for run in runs:
+        taken[run.disable + 1:run.enable + 1] = False
+    pair_of = np.cumsum(taken) - 1
+    kept = samples[:, :2 * pairs].reshape(samples.shape[0], pairs, 2)[:, taken].reshape(samples.shape[0], -1)
+
+    result = EnableResult(saturated=receiver.saturated_pairs(kept, configs[0].ant_mask), stretches=runs)
+    begins = [0] + [run.resume for run in runs]
+    ends = [run.disable for run in runs] + [pairs - 1]
+    for index, (begin, end) in enumerate(zip(begins, ends)):
+        if begin > min(end, pairs - 1):
+            continue
+
+        # Receive the pairs taken up to the end of the stretch, searching from its resume pair
+        last = int(pair_of[min(end, pairs - 1)]) + 1
+        shift = begin - int(pair_of[begin])
+        done = len([p for p in result.packets if p.decided is not None])
+        part = receiver.receive_packets(kept[:, :2 * last], tables, configs[min(done, len(configs) - 1):],
+                                        search=2 * int(pair_of[begin]))
+        events = [(kind, sample + 2 * shift, leave_cycle(kind, sample, hold) + shift)
+                  for kind, sample in part.events if kind not in ("sync_fail", "pkt_end")]
+        packets = [shift_packet(packet, shift, 2 * shift) for packet in part.packets]
+
+        # Cut the stretch at the cycle that first sees ENABLE clear
+        cut = end + 1 if index < len(runs) else None
+        if cut is not None:
+            packets = [cut_packet(packet, cut) for packet in packets if packet.decided < cut]
+        strobes, counted = epoch_strobes(events, packets, cut)
+        result.strobes.extend(strobes)
+        result.events.extend(counted)
+        result.packets.extend(packets)
+        result.configs.extend(part.configs[:len(packets)])
+        for packet in packets:
+            result.beats.extend(packet.beats)
+
+    result.beats.sort(key=lambda beat: beat["cycle"])
+    low = symbol_enable(runs)
+    if enable is not None:
+        low.update({cycle: False for cycle in receiver._low_cycles(enable)})
+    return receiver._deliver(result, ready, low)
+
+
+def strobes(result, configs):
+    """Gain strobes of a result received without a disable, as (cycle, name)."""
+    hold = configs[0].detect.plateau_hold
+    events = [(kind, sample, leave_cycle(kind, sample, hold)) for kind, sample in result.events
+              if kind not in ("sync_fail", "pkt_end")]
+    found, _ = epoch_strobes(events, result.packets)
+    return found
