@@ -8,6 +8,7 @@ from . import rx as receiver
 
 DETECT_LATENCY = 22
 DRAIN_CYCLES = 1024
+LOOKAHEAD_PAIRS = 4096
 
 # Detector events that the sequencer counts
 COUNTED = ("agc_freeze", "false_trig")
@@ -157,8 +158,10 @@ def receive(samples, tables, configs, ready=None, enable=None):
         if begin > min(end, pairs - 1):
             continue
 
-        # Receive the pairs taken up to the end of the stretch, searching from its resume pair
-        last = int(pair_of[min(end, pairs - 1)]) + 1
+        # Receive the pairs taken up to some way past the end of the stretch, searching from its resume pair
+        # The transaction-level stages may read past the samples that a decision or a window needs, so
+        # the stretch is received on the pairs that follow it too and cut at its end afterwards.
+        last = min(int(pair_of[min(end, pairs - 1)]) + 1 + LOOKAHEAD_PAIRS, len(kept[0]) // 2)
         shift = begin - int(pair_of[begin])
         done = len([p for p in result.packets if p.decided is not None])
         part = receiver.receive_packets(kept[:, :2 * last], tables, configs[min(done, len(configs) - 1):],
