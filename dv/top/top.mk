@@ -80,6 +80,16 @@ $(eval $(call top_run,gaps-reset,large,test_top_gaps,reset_mid,TOP_LARGE_REPEATS
 $(eval $(call top_run,late-trigger,small,test_top_acquisition,late_trigger))
 $(eval $(call top_run,tone,small,test_top_acquisition,tone_))
 
+# ENABLE cleared and set around detector events and windows in flight, with a dense subset of each sweep
+$(eval $(call top_run,enable,small,test_top_enable,.))
+$(eval $(call top_run,enable,large,test_top_enable,.,TOP_LARGE_REPEATS))
+
+# Every sweep offset, about four times the sweep points of the CI run, so it runs outside CI
+.PHONY: test-top-enable-full-small
+test-top-enable-full-small:
+	$(SIM_RUN) --name top_enable_full_small $(TOP_small) --test-module test_top_enable \
+	  --env 'COCOTB_TEST_FILTER=sweep' --env CK_ENABLE_SWEEP=full --plusarg top_dir=$(abspath $(BUILD))/sim/top_enable_full_small
+
 # Saturation of masked antennas and valid disagreement while disabled
 $(eval $(call top_run,inputs-masked,large,test_top_inputs_rules,saturation_masked))
 $(eval $(call top_run,inputs-disabled,large,test_top_inputs_rules,valid_mismatch_only))

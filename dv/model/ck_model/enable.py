@@ -183,10 +183,7 @@ def receive(samples, tables, configs, ready=None, enable=None):
             result.beats.extend(packet.beats)
 
     result.beats.sort(key=lambda beat: beat["cycle"])
-    low = symbol_enable(runs)
-    if enable is not None:
-        low.update({cycle: False for cycle in receiver._low_cycles(enable)})
-    return receiver._deliver(result, ready, low)
+    return receiver._deliver(result, ready, symbol_enable(runs))
 
 
 def strobes(result, configs):
