@@ -1,0 +1,341 @@
+"""Enable writes around detector events and windows in flight."""
+
+import os
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+
+import top_packets as tp
+from top_checks import BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, collect_beats, configure, model_tables
+from top_env import NUM_ANT, REGS, Runner, check_assertions, start
+
+try:
+    from ck_model import enable as enabling
+except ImportError:
+    enabling = None
+
+SHORT = 64
+SHORT_SECTION = 16 * SHORT
+LEAD = 300
+REPEATS = 3
+DRAIN = 1024
+DETECT_LATENCY = 22
+
+# Quiet pairs after each sweep point, past the drain and the resume
+SETTLE_PAIRS = 1200
+
+# Noise 20 dB below the nominal level between the disable and the next packet
+QUIET_RMS = 512 / 10 / np.sqrt(2)
+
+# Offsets of a full sweep and of the subset that runs in CI
+FULL = os.environ.get("CK_ENABLE_SWEEP", "ci") == "full"
+
+
+def require_model():
+    tp.require_model()
+    if enabling is None or not hasattr(enabling, "receive"):
+        raise AssertionError("cannot compute expected values: ck_model.enable not importable")
+
+
+def short_burst(tables, seed):
+    """Three repeats of the short sequence after a silent lead, at the nominal level."""
+    config = tp.reset_config(4)
+    sent = tp.air.transmit(tables, 1, cp=64, lead=LEAD, seed=seed)
+    burst = np.zeros(LEAD + REPEATS * SHORT, complex)
+    burst[LEAD:] = np.asarray(sent.samples)[LEAD:LEAD + REPEATS * SHORT]
+    return np.array([tp.channel.quantize(burst)] * NUM_ANT), config
+
+
+def zeros(pairs):
+    return np.zeros((NUM_ANT, 2 * pairs), complex)
+
+
+def quiet_noise(pairs, seed):
+    rng = np.random.default_rng(seed)
+    noise = QUIET_RMS * (rng.standard_normal((NUM_ANT, 2 * pairs)) + 1j * rng.standard_normal((NUM_ANT, 2 * pairs)))
+    return np.array([tp.channel.quantize(row) for row in noise])
+
+
+def low_pattern(writes, end):
+    """ENABLE level per cycle from the CTRL writes, low from each clearing write's next cycle."""
+    level = {}
+    enabled = True
+    edges = sorted(writes) + [(end, None)]
+    for (cycle, value), (following, _) in zip(edges, edges[1:]):
+        enabled = bool(value)
+        if not enabled:
+            level.update({c: False for c in range(cycle + 1, following + 1)})
+    return level
+
+
+def model(samples, tables, config, writes):
+    """The model's result with ENABLE following the writes until well past the capture."""
+    require_model()
+    end = samples.shape[1] // 2 + DRAIN_MARGIN
+    return tp.rx.receive_packets(samples, tables, [config], enable=low_pattern(writes, end))
+
+
+def trigger_pairs(result):
+    return [sample // 2 for kind, sample in result.events if kind == "agc_freeze"]
+
+
+def fall_cycles(result, config):
+    hold = config.detect.plateau_hold
+    return [enabling.leave_cycle(kind, sample, hold) for kind, sample in result.events if kind == "fall_valid"]
+
+
+async def write_ctrl(dut, origin, writes, what):
+    """Write CTRL with each access phase in an exact model cycle; writes two or more cycles apart."""
+    dut._log.info(f"{what}: CTRL writes at model cycles {writes}")
+    selected = False
+    await FallingEdge(dut.clk)
+    for n, (cycle, value) in enumerate(writes):
+        target = origin + cycle
+        if not selected:
+            assert int(dut.cycle.value) < target - 1, f"testbench: {what}: write at {cycle} placed too late"
+            while int(dut.cycle.value) < target - 1:
+                await FallingEdge(dut.clk)
+            dut.psel.value = 1
+            dut.penable.value = 0
+            dut.pwrite.value = 1
+            dut.paddr.value = REGS.REG_CTRL
+            dut.pstrb.value = 0xF
+            dut.pprot.value = 0
+        dut.pwdata.value = value
+        await FallingEdge(dut.clk)
+        assert int(dut.cycle.value) == target, f"testbench: {what}: access phase missed cycle {cycle}"
+        dut.penable.value = 1
+        await Timer(1, unit="ps")
+        assert int(dut.pready.value) == 1 and int(dut.pslverr.value) == 0, f"{what}: CTRL write refused"
+        await FallingEdge(dut.clk)
+
+        # Start the next write's setup phase at once when it follows two cycles later
+        following = writes[n + 1][0] if n + 1 < len(writes) else None
+        dut.penable.value = 0
+        selected = following == cycle + 2
+        if not selected:
+            dut.psel.value = 0
+
+
+def port_strobes(runner, run_id, origin):
+    events = runner.events(run_id)
+    return sorted((cycle - origin, name) for cycle, name, value in events
+                  if value == 1 and name in ("agc_freeze", "agc_release"))
+
+
+async def check_counters(apb, expected, what, state=0):
+    counts = {REGS.CNT_DETECT: sum(1 for kind, _ in expected.events if kind == "agc_freeze"),
+              REGS.CNT_FALSE_TRIG: sum(1 for kind, _ in expected.events if kind == "false_trig"),
+              REGS.CNT_SYNC_FAIL: sum(1 for kind, _ in expected.events if kind == "sync_fail"),
+              REGS.CNT_PACKET: sum(1 for packet, config in zip(expected.packets, expected.configs)
+                                   if packet.decision.ok and len(packet.windows) == config.num_data + 2)}
+    wrong = []
+    for number, value in counts.items():
+        seen = await apb.read_ok(REGS.REG_CNT(number))
+        if seen != value:
+            wrong.append(f"counter {number} reads {seen}, model {value}")
+    seen = (await apb.read_ok(REGS.REG_STATE) & REGS.STATE_SEQ_MASK) >> REGS.STATE_SEQ_SHIFT
+    if seen != state:
+        wrong.append(f"STATE sequencer field {seen}, expected {state}")
+    assert not wrong, f"{what}: " + "; ".join(wrong)
+
+
+# Registers that only a fine-timing decision changes, and STATUS
+DECISION_REGISTERS = (REGS.REG_RES_THETA1, REGS.REG_RES_THETA2, REGS.REG_RES_ESTIMATE, REGS.REG_RES_FAIL)
+
+
+async def decision_view(apb):
+    view = {address: await apb.read_ok(address) for address in DECISION_REGISTERS}
+    view[REGS.REG_STATUS] = await apb.read_ok(REGS.REG_STATUS) & REGS.STATUS_SYNC_FAIL
+    return view
+
+
+async def run_case(dut, tables, config, samples, writes, what, final_state, results=True, unchanged_until=None):
+    """Stream a capture with CTRL writes in exact cycles and compare strobes, beats, counters and STATE.
+
+    unchanged_until, when given, is a model cycle up to which no decision may change its registers.
+    """
+    expected = model(samples, tables, config, writes)
+    want = [beat for _, beat in expected.stream]
+    dut._log.info(f"{what}: model strobes {expected.strobes}, {len(want)} beats, events {expected.events}")
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    runner = Runner(dut, what)
+    before = await decision_view(apb)
+    valid, pairs = tp.stimulus(samples, BUILD_MASK)
+    run_id = await runner.run((valid, pairs))
+    origin = runner.start_cycle(run_id) + 1
+    await write_ctrl(dut, origin, writes, what)
+
+    # Check that no decision acted between the run's start and the given cycle
+    if unchanged_until is not None:
+        while int(dut.cycle.value) < origin + unchanged_until:
+            await ClockCycles(dut.clk, 16)
+        after = await decision_view(apb)
+        moved = [f"{address:#05x} {before[address]:#x} -> {after[address]:#x}" for address in before
+                 if before[address] != after[address]]
+        assert not moved, f"{what}: registers changed with no decision in the model: " + "; ".join(moved)
+    await collect_beats(dut, runner, run_id, want, len(valid), what)
+    while int(dut.cycle.value) < origin + len(valid) + QUIET_CYCLES:
+        await ClockCycles(dut.clk, 64)
+
+    # Compare the gain strobes with their cycles
+    seen = port_strobes(runner, run_id, origin)
+    assert seen == expected.strobes, f"{what}: strobes {seen}, model {expected.strobes}"
+    await check_counters(apb, expected, what, final_state)
+    if results and any(p.decision.ok and p.rearm is not None for p in expected.packets):
+        last = [p for p in expected.packets if p.decision.ok and p.rearm is not None][-1]
+        wrong = []
+        for address, value in tp.result_registers(last, config).items():
+            reading = await apb.read_ok(address)
+            if reading != value:
+                wrong.append(f"{address:#05x} reads {reading:#x}, model {value:#x}")
+        assert not wrong, f"{what}: results differ: " + "; ".join(wrong)
+    await check_assertions(dut)
+    dut._log.info(f"{what}: {len(seen)} strobes, {len(want)} beats, counters and STATE as the model")
+    return expected
+
+
+@cocotb.test()
+async def disable_after_trigger_freeze(dut):
+    """ENABLE cleared 14 cycles after the pair that completes a trigger: no freeze, no count, STATE idle."""
+    tables = model_tables()
+    burst, config = short_burst(tables, "top/enable-trigger")
+    samples = np.concatenate([burst, zeros(2400)], axis=1)
+    found = model(samples, tables, config, [])
+    t = trigger_pairs(found)[0]
+    await run_case(dut, tables, config, samples, [(t + 14, 0)], "disable after trigger", 0)
+
+
+@cocotb.test()
+async def reenable_stale_trigger(dut):
+    """ENABLE cleared 5 cycles after a trigger's pair and set 3 cycles later: quiet noise, then a packet as the model."""
+    tables = model_tables()
+    burst, config = short_burst(tables, "top/enable-stale")
+    probe = np.concatenate([burst, zeros(64)], axis=1)
+    t = trigger_pairs(model(probe, tables, config, []))[0]
+    head = np.concatenate([burst[:, :2 * (t + 5)], zeros(64)], axis=1)[:, :2 * (t + 9)]
+    packet = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/enable-stale", packet=1, lead=0, tail=600,
+                                       snr_db=30.0, profile="awgn"))
+    samples = np.concatenate([head, quiet_noise(10000, 11), packet], axis=1)
+    expected = await run_case(dut, tables, config, samples, [(t + 5, 0), (t + 8, REGS.CTRL_ENABLE)],
+                              "re-enable after a stale trigger", 1)
+    assert expected.stream, "re-enable after a stale trigger: the model received no packet"
+
+
+@cocotb.test()
+async def reenable_stale_fall(dut):
+    """ENABLE cleared 22 cycles before a packet's plateau fall leaves and set two cycles later, then a packet."""
+    tables = model_tables()
+    config = tp.reset_config(4)
+    first = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/enable-fall", packet=1, snr_db=30.0,
+                                      profile="awgn"))
+    fall = fall_cycles(model(first, tables, config, []), config)[0]
+    w = fall - DETECT_LATENCY
+    second = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/enable-fall", packet=2, lead=0, tail=600,
+                                       snr_db=30.0, profile="awgn"))
+    samples = np.concatenate([first[:, :2 * (w + 1)], zeros(DRAIN + 600), second], axis=1)
+    writes = [(w, 0), (w + 2, REGS.CTRL_ENABLE)]
+    quiet_end = w + DRAIN + 400
+    triggers = [p.trigger for p in model(samples, tables, config, writes).packets]
+    assert triggers and triggers[0] > 2 * quiet_end, f"re-enable after a stale fall: the model's packets {triggers}"
+    expected = await run_case(dut, tables, config, samples, writes, "re-enable after a stale fall", 1,
+                              unchanged_until=quiet_end)
+    assert expected.stream, "re-enable after a stale fall: the model received no packet"
+
+
+@cocotb.test()
+async def reenable_aborted_symbol(dut):
+    """ENABLE cleared with data symbol 0's window in the units, set 3 cycles later: the next packet whole."""
+    tables = model_tables()
+    config = tp.reset_config(4)
+    first = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/enable-window", packet=1, snr_db=30.0,
+                                      profile="awgn"))
+    end = LEAD + SHORT_SECTION + 4 * config.period + 150
+    w = end // 2 + 60
+    second = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/enable-window", packet=2, lead=0, tail=600,
+                                       snr_db=30.0, profile="awgn"))
+    samples = np.concatenate([first[:, :end], zeros(60 + 3 + 1000), second], axis=1)
+    writes = [(w, 0), (w + 3, REGS.CTRL_ENABLE)]
+
+    # Check that data symbol 0's window is issued before the disable and none of its beats arrives
+    whole = model(samples, tables, config, []).packets[0]
+    issued = [window.kind for window in whole.windows if window.issue <= w + 1]
+    arrived = [beat for beat in whole.beats if beat["cycle"] <= w]
+    assert issued == ["ls1", "ls2", "data"] and not arrived, (
+        f"aborted symbol: the model issued {issued} and {len(arrived)} beats arrived before the disable")
+    await run_case(dut, tables, config, samples, writes, "re-enable with an aborted symbol", 1)
+
+
+def offsets(ci, full):
+    return list(full) if FULL else list(ci)
+
+
+def tiled(parts, length):
+    """Segments padded with zeros to one length each, with each segment's first pair."""
+    padded = [np.concatenate([part, zeros(length - part.shape[1] // 2)], axis=1) for part in parts]
+    return np.concatenate(padded, axis=1), [n * length for n in range(len(parts))]
+
+
+async def sweep(dut, tables, config, parts, points, length, what):
+    """Run every sweep point in one capture: each segment has its own disable and the write that sets ENABLE."""
+    samples, firsts = tiled(parts, length)
+    writes = []
+    for first, (disable, enable_at) in zip(firsts, points):
+        writes += [(first + disable, 0), (first + enable_at, REGS.CTRL_ENABLE)]
+    dut._log.info(f"{what}: {len(parts)} points of {length} pairs")
+    await run_case(dut, tables, config, samples, writes, what, 1)
+
+
+@cocotb.test()
+async def sweep_disable_across_trigger(dut):
+    """ENABLE cleared at each offset from a trigger's pair through its events' exit, set two cycles later."""
+    tables = model_tables()
+    burst, config = short_burst(tables, "top/enable-sweep-trigger")
+    length = burst.shape[1] // 2 + SETTLE_PAIRS
+    t = trigger_pairs(model(burst, tables, config, []))[0]
+    chosen = offsets((0, 8, 16, 21, 22, 23, 24, 25), range(26))
+    points = [(t + o, t + o + 2) for o in chosen]
+    await sweep(dut, tables, config, [burst] * len(points), points, length, "disable across a trigger")
+
+
+def packet_head(tables, config, seed):
+    return tp.even(tp.packet_capture(tables, NUM_ANT, config, seed, packet=1, snr_db=30.0, profile="awgn"))
+
+
+@cocotb.test()
+async def sweep_disable_across_fall_and_decision(dut):
+    """ENABLE cleared at offsets before a plateau fall leaves and around a decision, input cut at the disable."""
+    tables = model_tables()
+    config = tp.reset_config(4)
+    packet = packet_head(tables, config, "top/enable-sweep-fall")
+    clean = model(packet, tables, config, [])
+    fall = fall_cycles(clean, config)[0]
+    decision = clean.packets[0].decided
+    disables = [fall - d for d in offsets((0, 1, 2, 12, 24), range(26))]
+    disables += [decision + d for d in offsets((-1, 0, 1), range(-3, 4))]
+    parts = [packet[:, :2 * (w + 1)] for w in disables]
+    length = max(disables) + 1 + SETTLE_PAIRS
+    dut._log.info(f"fall leaves in cycle {fall}, decision in cycle {decision}")
+    await sweep(dut, tables, config, parts, [(w, w + 2) for w in disables], length,
+                "disable across a fall and a decision")
+
+
+@cocotb.test()
+async def sweep_disable_across_window(dut):
+    """ENABLE cleared around data symbol 0's issue and its beats' arrival, the packet's input running on."""
+    tables = model_tables()
+    config = tp.reset_config(4)
+    packet = packet_head(tables, config, "top/enable-sweep-window")
+    clean = model(packet, tables, config, []).packets[0]
+    issue = clean.windows[2].issue
+    arrival = clean.beats[0]["cycle"]
+    committed = clean.beats[191]["cycle"]
+    disables = [issue + d for d in offsets((-1, 1), (-2, -1, 0, 1, 2))]
+    disables += [arrival + d for d in offsets((0,), (-1, 0, 1))]
+    disables += [committed + d for d in offsets((-1, 0), (-2, -1, 0, 1, 2))]
+    length = packet.shape[1] // 2 + SETTLE_PAIRS
+    dut._log.info(f"data symbol 0 issued in cycle {issue}, its beats arrive from cycle {arrival} to {committed}")
+    await sweep(dut, tables, config, [packet] * len(disables), [(w, w + 2) for w in disables], length,
+                "disable across a window in flight")
