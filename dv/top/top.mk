@@ -84,7 +84,7 @@ $(eval $(call top_run,tone,small,test_top_acquisition,tone_))
 $(eval $(call top_run,enable,small,test_top_enable,.))
 $(eval $(call top_run,enable,large,test_top_enable,.,TOP_LARGE_REPEATS))
 
-# Every sweep offset, about four times the sweep points of the CI run, so it runs outside CI
+# Every sweep offset, 72 points against the 21 of the CI run, so it runs outside CI
 .PHONY: test-top-enable-full-small
 test-top-enable-full-small:
 	$(SIM_RUN) --name top_enable_full_small $(TOP_small) --test-module test_top_enable \
