@@ -26,8 +26,12 @@ class Stretch:
 
     @property
     def resume(self):
-        """Cycle whose pair the detector searches first, and in which the sequencer leaves idle."""
-        return max(self.enable + 2, self.drain_end + 2)
+        """Cycle whose pair the detector searches first.
+
+        The sequencer leaves idle two cycles later, in the cycle in which that
+        pair reaches the detector.
+        """
+        return max(self.enable + 1, self.drain_end)
 
     @property
     def admit(self):

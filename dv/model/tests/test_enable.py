@@ -34,8 +34,8 @@ def low(first, last):
 def test_stretches_and_resume():
     runs = enable.stretches({**low(101, 102), **low(3001, 5000)})
     assert [(run.disable, run.enable) for run in runs] == [(100, 102), (3000, 5000)]
-    assert (runs[0].resume, runs[0].admit) == (1126, 1125)
-    assert (runs[1].resume, runs[1].admit) == (5002, 5001)
+    assert (runs[0].resume, runs[0].admit) == (1124, 1125)
+    assert (runs[1].resume, runs[1].admit) == (5001, 5001)
     pattern = enable.symbol_enable(runs)
     assert min(pattern) == 101 and 1124 in pattern and 1125 not in pattern and 5000 in pattern
 
