@@ -8,6 +8,7 @@ from cocotb.handle import Force, Release
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 import top_packets as tp
+from ck_model.enable import DRAIN_CYCLES
 from top_env import (NUM_ANT, REGS, Apb, Runner, check_assertions, reset, start, unpack_lanes,
                      wait_stimulus_done)
 from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, STATE_RUN, STATE_SEARCH, check_results, check_strobes,
@@ -422,6 +423,8 @@ async def enable_cleared_mid_packet(dut):
     base = 2 * len(valid)
     expected = tp.expected_single(np.concatenate([np.zeros((NUM_ANT, base), second.dtype), second], axis=1),
                                   tables, config)
+    # Enable again once the drain after the disable is over, so the packet finds the search open
+    await ClockCycles(dut.clk, DRAIN_CYCLES)
     await apb.write_ok(REGS.REG_CTRL, REGS.CTRL_ENABLE)
     run_id = await runner.run(tp.stimulus(second, BUILD_MASK))
     await collect_beats(dut, runner, run_id, expected.beats, second.shape[1] // 2, "after disable")
