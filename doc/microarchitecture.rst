@@ -43,6 +43,18 @@ whole life. Every unit below the framer reads its settings from
 ``ctx_slots[tag.pkt]``. The detector reads its own settings
 (``ck_det_par_t``) live.
 
+Disable and drain
+-----------------
+
+A fall of ``ENABLE`` starts a drain of ``DRAIN_CYCLES`` (1,024) cycles in the
+top. During it the top holds the sequencer's ``enable`` low, closes the
+symbol buffer and the cut-end unit to beats and masks the status events of
+the units below the framer, which finish the windows already issued in that
+time. The sequencer's ``seq_abort`` stops fine timing and the framer and
+makes the derotator drop its pending correction and slip. The top asserts
+that nothing below the framer is active between the end of a drain and the
+next window.
+
 Unit boundaries
 ---------------
 
@@ -53,8 +65,9 @@ Input stage (``ck_input``)
    ``smp_valid``, ``smp_pidx`` and ``smp_data[a]`` (``ck_sample_pair_t``).
 
 Detector (``ck_detect``)
-   Consumes the ``smp_*`` stream while ``arm`` is high. Emits ``agc_freeze``
-   at a trigger, ``false_trig`` (with ``agc_release``) when a trigger is
+   Consumes the ``smp_*`` stream while ``arm`` is high and empties every
+   stage while it is low. Emits ``agc_freeze`` at a trigger (the sequencer
+   turns it into the port strobes), ``false_trig`` when a trigger is
    abandoned, ``acq_valid`` with ``acq_incr`` (signed 32-bit NCO increment)
    and ``acq_angle`` (16-bit turns) when the coarse estimate is ready, and
    ``fall_valid`` with ``fall_sidx`` at the plateau fall. After the fall the
