@@ -2,6 +2,9 @@
 
 from dataclasses import dataclass, field
 
+from . import strobes as gain
+from .strobes import ACQ, FINE, IDLE, RUN, SEARCH
+
 SIDX_W = 16
 PIDX_W = 15
 WIN_W = 11
@@ -22,7 +25,6 @@ KIND_LS2 = 1
 KIND_DATA = 2
 KIND_NAMES = ("ls1", "ls2", "data")
 
-IDLE, SEARCH, ACQ, FINE, RUN = range(5)
 STATE_NAMES = ["idle", "search", "acquisition", "fine search", "run"]
 
 STROBES = [
@@ -34,6 +36,7 @@ STROBES = [
     "stat_sync_fail",
     "stat_packet",
 ]
+GAIN_STROBES = ["agc_freeze", "agc_release"]
 
 
 # Rules shared with the transaction-level receiver
@@ -158,6 +161,7 @@ class Inputs:
     rot_pidx: int = 0
     rot_ver: tuple = (0, 0)
     agc_freeze: int = 0
+    trig_sidx: int = 0
     false_trig: int = 0
     fall_valid: int = 0
     dec_valid: int = 0
@@ -230,7 +234,7 @@ class Result:
     pkt_done: list = field(default_factory=list)
     cuts: list = field(default_factory=list)
     slip_ack: list = field(default_factory=list)
-    strobes: dict = field(default_factory=lambda: {name: [] for name in STROBES})
+    strobes: dict = field(default_factory=lambda: {name: [] for name in STROBES + GAIN_STROBES})
     states: list = field(default_factory=list)
     cur_pkt: list = field(default_factory=list)
     issue_cycles: list = field(default_factory=list)
@@ -378,7 +382,8 @@ class Sequencer:
         self.next_sample = 0
         self.bound = 0
         self.steps_left = 0
-        self.out = {name: 0 for name in STROBES}
+        self.frozen = False
+        self.out = {name: 0 for name in STROBES if name != "agc_release"}
 
     def levels(self, previous):
         """Arm and antenna mask as the harness samples them."""
@@ -388,15 +393,24 @@ class Sequencer:
             mask = previous.ant_mask
         return int(self.state != IDLE) << 4 | mask
 
+    def gain(self, inputs):
+        """agc_freeze and agc_release of this cycle."""
+        return gain.port_strobes(self.state, self.frozen, inputs.agc_freeze, inputs.false_trig)[:2]
+
     def step(self, inputs, slip_ack):
         state = self.state
         enable = inputs.enable
         passed = bound_passed(self.next_sample, self.bound)
 
         # Events of this cycle
-        freeze_seen = enable and state == SEARCH and inputs.agc_freeze
-        pair_false = freeze_seen and inputs.false_trig
-        false_seen = (enable and state == ACQ and inputs.false_trig) or pair_false
+        detector = gain.Reaction(state=state)
+        if enable:
+            try:
+                detector = gain.react(state, inputs.agc_freeze, inputs.false_trig, not inputs.trig_sidx & 1)
+            except gain.SequenceError as error:
+                raise ContractError(str(error)) from None
+        freeze_seen = detector.detect
+        false_seen = detector.false_trigger
         dec_pass = enable and state == FINE and inputs.dec_valid and inputs.dec_ok
         dec_fail = enable and state == FINE and inputs.dec_valid and not inputs.dec_ok
         run_step = enable and state == RUN and passed
@@ -404,11 +418,6 @@ class Sequencer:
         slip_seen = enable and state == RUN and slip_ack is not None and slip_ack[0] == self.cur_pkt
         slip_delta = (1 if slip_ack[1] else -1) if slip_seen else 0
         disable_seen = not enable and state != IDLE
-        disable_release = disable_seen and (
-            state in (FINE, RUN)
-            or (state == ACQ and not inputs.false_trig)
-            or (state == SEARCH and inputs.agc_freeze)
-        )
         cur_period = period(self.slots[self.cur_pkt].cp_long)
 
         # Next state
@@ -416,10 +425,10 @@ class Sequencer:
             next_state = IDLE
         elif state == IDLE:
             next_state = SEARCH
-        elif state == SEARCH:
-            next_state = ACQ if inputs.agc_freeze and not inputs.false_trig else SEARCH
-        elif state == ACQ:
-            next_state = SEARCH if inputs.false_trig else FINE if inputs.fall_valid else ACQ
+        elif state == ACQ and inputs.fall_valid and not inputs.false_trig:
+            next_state = FINE
+        elif state in (SEARCH, ACQ):
+            next_state = detector.state
         elif state == FINE:
             next_state = (RUN if inputs.dec_ok else SEARCH) if inputs.dec_valid else FINE
         else:
@@ -449,13 +458,13 @@ class Sequencer:
 
         self.out = {
             "rearm": int(bool(dec_fail or run_end)),
-            "agc_release": int(bool(dec_fail or run_end or disable_release or pair_false)),
             "seq_abort": int(bool(disable_seen)),
             "stat_detect": int(bool(freeze_seen)),
             "stat_false_trig": int(bool(false_seen)),
             "stat_sync_fail": int(bool(dec_fail)),
             "stat_packet": int(bool(run_end)),
         }
+        self.frozen = gain.port_strobes(state, self.frozen, inputs.agc_freeze, inputs.false_trig)[2]
         self.state = next_state
         self.cur_pkt = new_cur
 
@@ -484,8 +493,8 @@ class Model:
             result.cur_pkt.append(sequencer.cur_pkt)
             result.levels.append(sequencer.levels(previous))
             previous = inputs
-            for name in STROBES:
-                if sequencer.out[name]:
+            for name, level in sequencer.out.items():
+                if level:
                     result.strobes[name].append(cycle)
             if self.framer.slip_ack is not None:
                 result.slip_ack.append((cycle,) + self.framer.slip_ack)
@@ -494,6 +503,11 @@ class Model:
                 cut(cycle, result)
                 self.reset()
                 continue
+
+            # Drive the gain strobes from this cycle's state and detector events
+            for name, level in zip(GAIN_STROBES, sequencer.gain(inputs)):
+                if level:
+                    result.strobes[name].append(cycle)
 
             # Evaluate both units on this cycle's outputs, then commit
             slots = [Context(**vars(slot)) for slot in sequencer.slots]

@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import common, detect, derotate, equalize, fft, framer as framing, out_buffer, timing
+from . import common, detect, derotate, equalize, fft, framer as framing, out_buffer, strobes, timing
 from .chest import ChestSettings, estimate
 from .detect import DetectSettings
 from .equalize import EqualizeSettings
@@ -122,6 +122,7 @@ class PacketResult:
     end: int = None
     rearm: int = None
     cut: tuple = None
+    decision_cycle: int = None
 
 
 @dataclass
@@ -135,6 +136,7 @@ class RxResult:
     early_end_lost: list = field(default_factory=list)
     cuts: list = field(default_factory=list)
     saturated: list = field(default_factory=list)
+    gain: strobes.GainTrace = None
 
 
 @dataclass
@@ -258,7 +260,7 @@ def acquire(masked, tables, config, metrics, search=0):
     m_c = ((decision.p1 + period) >> 1) + 256
     decision_cycle = max(rot_cycle(m_s) + TIMING_S_LATENCY, rot_cycle(m_c) + TIMING_CHECK_LATENCY)
     packet = PacketResult(trigger=acq.trigger, fall=acq.fall, angle=acq.angle, incr=acq.incr,
-                          decision=decision)
+                          decision=decision, decision_cycle=decision_cycle)
     return events, packet, first, decision_cycle
 
 
@@ -336,6 +338,8 @@ def receive_packets(samples, tables, configs, ready=None, enable=None):
         result.events.append(("pkt_end", packet.end))
         search = 2 * (packet.rearm - INPUT_LATENCY)
 
+    # Follow the detector's events with the sequencer and the gain strobes
+    result.gain = strobes.follow(result, configs, smp_cycle)
     return _deliver(result, ready, enable)
 
 
@@ -348,7 +352,7 @@ def _rerun_previous(result, previous, decision_cycle, norm, framer):
     number, masked, tables, config, first, own_decision, state, beats_from = previous
     old = result.packets[number]
     packet = PacketResult(trigger=old.trigger, fall=old.fall, angle=old.angle, incr=old.incr,
-                          decision=old.decision)
+                          decision=old.decision, decision_cycle=old.decision_cycle)
     state.decision_cycles.add(decision_cycle)
     _run_packet(masked, tables, config, norm, packet, first, own_decision, state)
     packet.end, packet.rearm = packet_end(packet, config, own_decision)
