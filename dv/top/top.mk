@@ -161,3 +161,16 @@ RANDOM_VERILATOR_RUN = $(PYTHON) scripts/coverage_sim.py --build $(abspath $(COV
 test-top-random-full-verilator:
 	$(MAKE) BUILD=$(COVERAGE_BUILD) SIM_RUN='$(RANDOM_VERILATOR_RUN)' \
 	  $(filter test-top-random-full-small-% test-top-random-long-small-%,$(RANDOM_FULL_RUNS) $(RANDOM_FULL_LONG_RUNS))
+
+# Gain strobes at short detector settings: a trigger abandoned within its pair, a false trigger and a new
+# trigger in one pair, one-symbol packets at PLATEAU_HOLD 1, and every PLATEAU_HOLD and ACC_LEN up to 3 with
+# one seed each. The four-antenna repeat and the run with four seeds per setting are outside CI.
+STROBES_NAMED := hold2_abandon_then_trigger|hold1_false_then_trigger|hold1_packets_keep_detecting
+$(eval $(call top_run,strobes,small,test_top_strobes,$(STROBES_NAMED)))
+$(eval $(call top_run,strobes-short,small,test_top_strobes,strobes_every_short_setting))
+$(eval $(call top_run,strobes,large,test_top_strobes,.,TOP_LARGE_REPEATS))
+
+.PHONY: test-top-strobes-full-small
+test-top-strobes-full-small:
+	$(SIM_RUN) --name top_strobes_full_small $(TOP_small) --test-module test_top_strobes --env CK_STROBE_SHORT_SEEDS=4 \
+	  --plusarg top_dir=$(abspath $(BUILD))/sim/top_strobes_full_small
