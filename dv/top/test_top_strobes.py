@@ -25,6 +25,10 @@ NOISE_RMS = 512 / np.sqrt(2) / 10 ** (NOISE_SNR_DB / 20)
 LOW_PLATEAU_FRAC = 4
 NOISE_SAMPLES = 6000
 
+# Noise summed over four antennas triggers less often, so each build has its own seed
+NOISE_SEEDS = {"hold2": {1: "top/strobes/hold2", 4: "top/strobes/hold2/4/3"},
+               "hold1": {1: "top/strobes/hold1", 4: "top/strobes/hold1/4/0"}}
+
 # Packets of one data symbol behind 1,500-sample gaps
 PACKETS = int(os.environ.get("CK_STROBE_PACKETS", "30"))
 PACKET_GAP = 1500
@@ -218,7 +222,7 @@ async def hold2_abandon_then_trigger(dut):
     what = "hold 2 abandon then trigger"
     tables = model_tables()
     config = detector_config(2, plateau_frac=LOW_PLATEAU_FRAC)
-    samples = noise(NOISE_SAMPLES, "top/strobes/hold2")
+    samples = noise(NOISE_SAMPLES, NOISE_SEEDS["hold2"][NUM_ANT])
     result = expect(samples, tables, config, what)
     cases = consecutive(result.gain.pairs["abandoned"], result.gain.pairs["owed"])
     assert cases, f"{what}: the model has no abandoned trigger followed by a trigger in the next pair"
@@ -233,7 +237,7 @@ async def hold1_false_then_trigger(dut):
     what = "hold 1 false then trigger"
     tables = model_tables()
     config = detector_config(1, plateau_frac=LOW_PLATEAU_FRAC)
-    samples = noise(NOISE_SAMPLES, "top/strobes/hold1")
+    samples = noise(NOISE_SAMPLES, NOISE_SEEDS["hold1"][NUM_ANT])
     result = expect(samples, tables, config, what)
     gain = result.gain
     cases = gain.pairs["false_then_trigger"]
