@@ -44,10 +44,11 @@ SHORT_SEEDS = int(os.environ.get("CK_STROBE_SHORT_SEEDS", "1"))
 # Cycles after the last pair for its detector events to reach the ports
 EVENT_MARGIN = 64
 
-# Zero samples that end every capture. The model cannot place the derotator's origin of an acquisition
-# that starts in the last pairs of a capture, so the captures end in silence, where the detector never
-# triggers.
-QUIET_TAIL = 1024
+# Zero samples that end every capture. The model makes no decision for an acquisition whose fine timing
+# reads past the end of its capture, and cannot place the derotator's origin of one that starts in the
+# last pairs, so every capture ends in a silence that holds the last decision's samples and in which the
+# detector never triggers.
+QUIET_TAIL = 2048
 
 
 def require_model():
