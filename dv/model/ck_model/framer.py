@@ -2,6 +2,9 @@
 
 from dataclasses import dataclass, field
 
+from . import strobes as gain
+from .strobes import ACQ, FINE, IDLE, RUN, SEARCH
+
 SIDX_W = 16
 PIDX_W = 15
 WIN_W = 11
@@ -22,23 +25,15 @@ KIND_LS2 = 1
 KIND_DATA = 2
 KIND_NAMES = ("ls1", "ls2", "data")
 
-IDLE, SEARCH, ACQ, FINE, RUN = range(5)
 STATE_NAMES = ["idle", "search", "acquisition", "fine search", "run"]
 
 STROBES = [
     "rearm",
-    "agc_freeze",
-    "agc_release",
     "seq_abort",
     "stat_detect",
     "stat_false_trig",
     "stat_sync_fail",
 ]
-
-# Strobes registered by the sequencer, high in the cycle after their event
-REGISTERED = ["rearm", "seq_abort", "stat_detect", "stat_false_trig", "stat_sync_fail"]
-
-# Gain strobes, high in the cycle of the detector event or the state they follow
 GAIN_STROBES = ["agc_freeze", "agc_release"]
 
 
@@ -164,7 +159,7 @@ class Inputs:
     rot_pidx: int = 0
     rot_ver: tuple = (0, 0)
     agc_freeze: int = 0
-    trig_sample: int = 0
+    trig_sidx: int = 0
     false_trig: int = 0
     fall_valid: int = 0
     dec_valid: int = 0
@@ -237,7 +232,7 @@ class Result:
     pkt_done: list = field(default_factory=list)
     cuts: list = field(default_factory=list)
     slip_ack: list = field(default_factory=list)
-    strobes: dict = field(default_factory=lambda: {name: [] for name in STROBES})
+    strobes: dict = field(default_factory=lambda: {name: [] for name in STROBES + GAIN_STROBES})
     states: list = field(default_factory=list)
     cur_pkt: list = field(default_factory=list)
     issue_cycles: list = field(default_factory=list)
@@ -386,8 +381,7 @@ class Sequencer:
         self.bound = 0
         self.steps_left = 0
         self.frozen = False
-        self.out = {name: 0 for name in REGISTERED}
-        self.gain = {name: 0 for name in GAIN_STROBES}
+        self.out = {name: 0 for name in STROBES}
 
     def levels(self, previous):
         """Arm and antenna mask as the harness samples them."""
@@ -397,21 +391,24 @@ class Sequencer:
             mask = previous.ant_mask
         return int(self.state != IDLE) << 4 | mask
 
+    def gain(self, inputs):
+        """agc_freeze and agc_release of this cycle."""
+        return gain.port_strobes(self.state, self.frozen, inputs.agc_freeze, inputs.false_trig)[:2]
+
     def step(self, inputs, slip_ack):
         state = self.state
         enable = inputs.enable
         passed = bound_passed(self.next_sample, self.bound)
 
         # Events of this cycle
-        trigger = inputs.agc_freeze
-        if state == SEARCH and trigger and inputs.false_trig and inputs.trig_sample:
-            raise ContractError("false trigger before the trigger in search")
-        if state == ACQ and trigger and not (inputs.false_trig and inputs.trig_sample):
-            raise ContractError("trigger in acquisition without a false trigger before it")
-        trigger_seen = enable and state == SEARCH and trigger
-        retrigger_seen = enable and state == ACQ and trigger
-        detect_seen = trigger_seen or retrigger_seen
-        false_seen = (enable and state == ACQ and inputs.false_trig) or (trigger_seen and inputs.false_trig)
+        detector = gain.Reaction(state=state)
+        if enable:
+            try:
+                detector = gain.react(state, inputs.agc_freeze, inputs.false_trig, not inputs.trig_sidx & 1)
+            except gain.SequenceError as error:
+                raise ContractError(str(error)) from None
+        freeze_seen = detector.detect
+        false_seen = detector.false_trigger
         dec_pass = enable and state == FINE and inputs.dec_valid and inputs.dec_ok
         dec_fail = enable and state == FINE and inputs.dec_valid and not inputs.dec_ok
         run_step = enable and state == RUN and passed
@@ -426,13 +423,10 @@ class Sequencer:
             next_state = IDLE
         elif state == IDLE:
             next_state = SEARCH
-        elif state == SEARCH:
-            next_state = ACQ if inputs.agc_freeze and not inputs.false_trig else SEARCH
-        elif state == ACQ:
-            if inputs.false_trig:
-                next_state = ACQ if trigger else SEARCH
-            else:
-                next_state = FINE if inputs.fall_valid else ACQ
+        elif state == ACQ and inputs.fall_valid and not inputs.false_trig:
+            next_state = FINE
+        elif state in (SEARCH, ACQ):
+            next_state = detector.state
         elif state == FINE:
             next_state = (RUN if inputs.dec_ok else SEARCH) if inputs.dec_valid else FINE
         else:
@@ -440,7 +434,7 @@ class Sequencer:
 
         # Load the context and pick the packet bit
         new_cur = self.cur_pkt
-        if detect_seen:
+        if freeze_seen:
             self.slots[self.fill_pkt] = Context(inputs.cp_long, inputs.num_data, inputs.ant_mask,
                                                 inputs.backoff)
             new_cur = self.fill_pkt
@@ -460,21 +454,14 @@ class Sequencer:
         if inputs.smp_valid:
             self.next_sample = (2 * (inputs.smp_pidx + 1)) % SIDX_MOD
 
-        # Drive the gain strobes from the port level
-        freeze = state == SEARCH and trigger and not self.frozen
-        release = ((state == ACQ and inputs.false_trig and not trigger)
-                   or (self.frozen and (state == IDLE or (state == SEARCH and not trigger))))
-        if freeze or release:
-            self.frozen = not self.frozen
-        self.gain = {"agc_freeze": int(bool(freeze)), "agc_release": int(bool(release))}
-
         self.out = {
             "rearm": int(bool(dec_fail or run_end)),
             "seq_abort": int(bool(disable_seen)),
-            "stat_detect": int(bool(detect_seen)),
+            "stat_detect": int(bool(freeze_seen)),
             "stat_false_trig": int(bool(false_seen)),
             "stat_sync_fail": int(bool(dec_fail)),
         }
+        self.frozen = gain.port_strobes(state, self.frozen, inputs.agc_freeze, inputs.false_trig)[2]
         self.state = next_state
         self.cur_pkt = new_cur
 
@@ -503,8 +490,8 @@ class Model:
             result.cur_pkt.append(sequencer.cur_pkt)
             result.levels.append(sequencer.levels(previous))
             previous = inputs
-            for name in REGISTERED:
-                if sequencer.out[name]:
+            for name, level in sequencer.out.items():
+                if level:
                     result.strobes[name].append(cycle)
             if self.framer.slip_ack is not None:
                 result.slip_ack.append((cycle,) + self.framer.slip_ack)
@@ -514,14 +501,16 @@ class Model:
                 self.reset()
                 continue
 
+            # Drive the gain strobes from this cycle's state and detector events
+            for name, level in zip(GAIN_STROBES, sequencer.gain(inputs)):
+                if level:
+                    result.strobes[name].append(cycle)
+
             # Evaluate both units on this cycle's outputs, then commit
             slots = [Context(**vars(slot)) for slot in sequencer.slots]
             commit = self.framer.step(cycle, inputs, sequencer.cur_pkt, slots, sequencer.out["seq_abort"],
                                       result)
             sequencer.step(inputs, self.framer.slip_ack)
-            for name in GAIN_STROBES:
-                if sequencer.gain[name]:
-                    result.strobes[name].append(cycle)
             commit()
         return result
 

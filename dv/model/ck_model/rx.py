@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import common, detect, derotate, equalize, fft, framer as framing, out_buffer, timing
+from . import common, detect, derotate, equalize, fft, framer as framing, out_buffer, strobes, timing
 from .chest import ChestSettings, estimate
 from .detect import DetectSettings
 from .equalize import EqualizeSettings
@@ -136,6 +136,7 @@ class RxResult:
     early_end_lost: list = field(default_factory=list)
     cuts: list = field(default_factory=list)
     saturated: list = field(default_factory=list)
+    gain: strobes.GainTrace = None
 
 
 @dataclass
@@ -340,6 +341,8 @@ def receive_packets(samples, tables, configs, ready=None, enable=None, search=0)
         result.events.append(("pkt_end", packet.end))
         search = 2 * (packet.rearm - INPUT_LATENCY)
 
+    # Follow the detector's events with the sequencer and the gain strobes
+    result.gain = strobes.follow(result, configs, smp_cycle)
     return _deliver(result, ready, enable)
 
 

@@ -121,7 +121,7 @@ class Builder:
             word |= item.num_data << 67
             word |= item.ant_mask << 77
             word |= item.slip_win << 81
-            word |= item.trig_sample << 92
+            word |= (item.trig_sidx & 1) << 92
             yield f"{word:032x}"
 
 
@@ -772,7 +772,7 @@ async def test_false_then_trigger_in_acquisition(dut):
     builder.context(first + 1, cp_long, num_data, ant_mask=0x6)
     events = builder.packet(start)
     pair = events["freeze"]
-    builder.set(pair, false_trig=1, trig_sample=1)
+    builder.set(pair, false_trig=1, trig_sidx=1)
     name = "false then trigger in acquisition"
     log(f"{name}: first trigger in cycle {first}, pair in cycle {pair}")
     _, actual = await run_scenario(dut, name, builder)
@@ -865,7 +865,7 @@ async def test_trigger_pairs_with_enable_clear(dut):
     at += spacing
     builder.set(at, agc_freeze=1)
     pair = at + spacing
-    builder.set(pair, agc_freeze=1, false_trig=1, trig_sample=1)
+    builder.set(pair, agc_freeze=1, false_trig=1, trig_sidx=1)
     builder.fill(pair, pair + 3, enable=0)
     cases.append(("false then trigger in acquisition, enable low", at, pair + 1, [at + 1], []))
 
