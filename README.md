@@ -31,8 +31,17 @@ an 8-bit reliability weight over AXI4-Stream. It is configured over APB4.
 - Two builds from one RTL: `rtl/ck_ofdm_rx_small.f` (one antenna) and
   `rtl/ck_ofdm_rx_large.f` (four antennas), selected by `CK_NUM_ANT`.
 - Packet detector: lag-64 delay-and-correlate summed over antennas, normalized
-  plateau test by multiplies, `agc_freeze`/`agc_release` strobes,
+  plateau test by multiplies,
   short-sequence confirmation, pipelined CORDIC coarse frequency estimate.
+- Gain strobes: the packet sequencer drives `agc_freeze` and `agc_release`
+  from the gain level at the port, so they alternate, one per cycle at most,
+  at every plateau hold and accumulation length the registers accept, and
+  the sequencer follows a new trigger that comes in the pair of a false one.
+- Disable: clearing `ENABLE` stops the receiver at once. The detector drops
+  the events of pairs still in its pipeline, and for 1,024 cycles the
+  receiver drains: it does not search, and nothing that the units below the
+  framer finish of the aborted packets reaches the stream, the NCO, the
+  slips or the status.
 - Derotator: 32-bit NCO with two phases per clock, quarter-wave sine table
   with interpolation, and a version number per applied correction that
   travels in the window tag. The packet is turned from a fixed pair after the
@@ -126,6 +135,9 @@ Outside CI:
   (`make test-top-random-commits-small` and `-large`).
 - `make test-top-large-repeats` runs the four-antenna repeats of the drop,
   disable, reset, stall, gap and slip tests.
+- `make test-top-enable-full-small` runs every offset of the disable sweeps
+  (CI takes a subset), and `make test-top-strobes-full-small` four seeds at
+  every plateau hold and accumulation length from 0 to 3 (CI takes one).
 - `make test-top-capacity-full-small` runs the alignment buffer's full run of
   early slips, and `make test-top-overrun-full-small` a long packet that the
   framer cuts, followed by a normal packet.
@@ -257,15 +269,6 @@ also in `dv/known_failures.txt`.
   the tone's trigger, and the window returns every 1,184 samples while the
   tone lasts (`make test-top-tone-small`). The reset fall timeout of 1,152
   samples bounds this.
-- With `PLATEAU_HOLD` or the accumulation length below 2, a false trigger
-  can be followed by a new trigger in the same sample pair. The sequencer
-  then ignores that trigger in acquisition (its assertion fires) and the
-  release of the abandoned trigger does not reach the port, because the top
-  passes the detector's release only in cycles without a freeze. No test
-  runs these settings; the reset values (32 and 512) and every tested
-  setting lie above 1, where the detector's section shows the case cannot
-  occur. The opposite order, a trigger and its own false trigger in one
-  pair, is handled (`make test-framer`, `make test-top-random-cases-small`).
 - A trigger late in the short section ends in a sync failure with reason
   `LATE` (`make test-top-late-trigger-small`), so such a packet is lost
   instead of received with its first LS1 samples on the previous increment.
