@@ -192,7 +192,7 @@ class RtlResult:
         self.pkt_done = []
         self.slip_ack = []
         self.cuts = []
-        self.strobes = {name: [] for name in framer.STROBES}
+        self.strobes = {name: [] for name in framer.STROBES + framer.GAIN_STROBES}
         self.states = []
         self.cur_pkt = {}
         self.levels = {}
@@ -277,7 +277,7 @@ def compare(name, expected, actual):
         failures.append("the model reports no cut packets")
     elif expected.cuts != actual.cuts:
         failures.append(f"cuts {actual.cuts}, expected {expected.cuts}")
-    for strobe in framer.STROBES:
+    for strobe in framer.STROBES + framer.GAIN_STROBES:
         if expected.strobes[strobe] != actual.strobes[strobe]:
             failures.append(
                 f"{strobe} at {actual.strobes[strobe]}, expected {expected.strobes[strobe]}"
