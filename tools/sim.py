@@ -127,6 +127,7 @@ def main():
 
     print(f"sim: {args.name}: running", flush=True)
     log_path = build_dir / "sim.log"
+    assertion_errors = 0
     with open(log_path, "w") as log:
         proc = subprocess.Popen(
             command, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True
@@ -134,7 +135,14 @@ def main():
         for line in proc.stdout:
             log.write(line)
             sys.stdout.write(line)
+            if line.startswith(("ERROR: ", "FATAL: ")):
+                assertion_errors += 1
         status = proc.wait()
+
+    # Fail a run whose design reported an error, because poppy's cocotb runs still exit 0
+    if assertion_errors:
+        print(f"sim: {args.name}: {assertion_errors} errors reported by the design's assertions", flush=True)
+        status = status or 1
 
     listed = 0
     if args.test_module:
