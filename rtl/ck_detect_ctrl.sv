@@ -88,6 +88,9 @@ module ck_detect_ctrl
   view_t view_mid;
   view_t view_end;
   flags_t flags;
+  logic [RUN_W-1:0] hold_q;
+  logic [COUNT_W-1:0] length_q;
+  logic [COUNT_W-1:0] timeout_q;
   logic [5:0] load_tests_q;
   logic [5:0][COUNT_W-1:0] run_candidates;
   logic [5:0][COUNT_W-1:0] acc_candidates;
@@ -226,15 +229,23 @@ module ck_detect_ctrl
     endcase
   endfunction
 
-  assign run_candidates  = count_candidates(COUNT_W'(run_left_q), COUNT_W'(hold), 1'b0);
-  assign acc_candidates  = count_candidates(acc_left_q, length, 1'b0);
-  assign time_candidates = count_candidates(time_left_q, timeout, 1'b1);
+  assign run_candidates  = count_candidates(COUNT_W'(run_left_q), COUNT_W'(hold_q), 1'b0);
+  assign acc_candidates  = count_candidates(acc_left_q, length_q, 1'b0);
+  assign time_candidates = count_candidates(time_left_q, timeout_q, 1'b1);
 
-  // Test the load values once a cycle, since the settings hold still while armed
+  // Register the load values with their tests
+  // Counts load from these copies and not from the ports, because the settings change live and a
+  // count must take its load value and its end tests from the same setting.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      hold_q <= '0;
+      length_q <= '0;
+      timeout_q <= '0;
       load_tests_q <= '0;
     end else begin
+      hold_q <= hold;
+      length_q <= length;
+      timeout_q <= timeout;
       load_tests_q <= {
         hold == RUN_W'(2'd2),
         hold == RUN_W'(1'b1),
@@ -339,10 +350,33 @@ module ck_detect_ctrl
 
   property p_counters_not_empty;
     @(posedge clk) disable iff (!rst_n)
-      state_q == DET_ACC |-> acc_left_q != '0 && run_left_q <= hold;
+      state_q == DET_ACC |-> acc_left_q != '0 && run_left_q <= hold_q;
   endproperty
   assert property (p_counters_not_empty)
   else $error("ck_detect_ctrl: accumulation counter ran out");
+
+  // Check that no count steps below one
+  function automatic logic count_wraps(input count_e mode, input logic [COUNT_W-1:0] value,
+                                       input logic [COUNT_W-1:0] load);
+    case (mode)
+      COUNT_DEC1: return value < COUNT_W'(2'd2);
+      COUNT_DEC2: return value < COUNT_W'(2'd3);
+      COUNT_LOAD_DEC1: return load < COUNT_W'(2'd2);
+      COUNT_LOAD_DEC2: return load < COUNT_W'(2'd3);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  logic run_wraps;
+  logic acc_wraps;
+  assign run_wraps = count_wraps(view_end.run, COUNT_W'(run_left_q), COUNT_W'(hold_q));
+  assign acc_wraps = count_wraps(view_end.acc, acc_left_q, length_q);
+
+  property p_counts_never_wrap;
+    @(posedge clk) disable iff (!rst_n) !run_wraps && !acc_wraps;
+  endproperty
+  assert property (p_counts_never_wrap)
+  else $error("ck_detect_ctrl: a count stepped below one");
 `endif
 
 endmodule

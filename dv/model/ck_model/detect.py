@@ -161,20 +161,38 @@ def coarse_angle(x, y):
     return common.cordic_angle(x, y, CORDIC_IN_W, CORDIC_ITER)
 
 
-def _run_lengths(flags):
-    """Length of the run of True ending at each sample."""
-    flags = np.asarray(flags, bool)
-    index = np.arange(len(flags))
-    last_false = np.maximum.accumulate(np.where(flags, -1, index))
-    return np.where(flags, index - last_false, 0)
+def _count_settings(settings, changes, count):
+    """Hold, length and timeout in force for a count that starts at each sample.
+
+    changes lists (sample, settings) pairs: counts that start at that sample or
+    later take the new plateau_hold, acc_len and fall_timeout.
+    """
+    hold = np.full(count, max(1, settings.plateau_hold), np.int64)
+    length = np.full(count, max(1, settings.acc_len), np.int64)
+    timeout = np.full(count, settings.fall_timeout, np.int64)
+    for sample, new in sorted(changes, key=lambda change: change[0]):
+        hold[sample:] = max(1, new.plateau_hold)
+        length[sample:] = max(1, new.acc_len)
+        timeout[sample:] = new.fall_timeout
+    return hold, length, timeout
 
 
-def _first_run(lengths, start, hold, stop=None):
-    """First sample n at or after start + hold - 1, before stop, whose run since start reaches hold."""
-    begin = start + hold - 1
-    window = lengths[begin:stop]
-    hits = np.flatnonzero(window >= hold)
-    return begin + int(hits[0]) if len(hits) else None
+def _first_run(flags, start, load, hold, stop):
+    """First run of flags from start, before stop, that reaches its own hold.
+
+    A run starts at start with the hold of sample load, and again after every
+    sample without the flag with the hold of that sample. Returns the sample
+    that completes the run and the run's first sample, or None.
+    """
+    window = np.asarray(flags[start:stop], bool)
+    index = np.arange(start, start + len(window))
+    last_clear = np.maximum.accumulate(np.where(window, start - 1, index))
+    loaded = np.where(last_clear < start, load, last_clear)
+    hits = np.flatnonzero(window & (index - last_clear >= hold[loaded]))
+    if not len(hits):
+        return None
+    end = start + int(hits[0])
+    return end, int(last_clear[hits[0]]) + 1
 
 
 def _next(indexes, n, count):
@@ -183,55 +201,61 @@ def _next(indexes, n, count):
     return int(indexes[position]) if position < len(indexes) else count
 
 
-def run(samples, short_coef, settings, arm=None, rearm=(), start=0, angle_of=None, met=None):
+def run(samples, short_coef, settings, arm=None, rearm=(), start=0, angle_of=None, met=None,
+        changes=()):
     """Run the detector control over every sample, following the states of its section.
 
     arm is the arm level seen before each sample (high where None), rearm the
     samples before which a rearm strobe is seen, and the detector is idle
-    before sample start. Returns every strobe in order and every acquisition
-    that reached its plateau fall. angle_of turns the shifted accumulator into
+    before sample start. changes lists (sample, settings) pairs, and a count
+    takes the plateau_hold, acc_len and fall_timeout in force at the sample
+    that starts it. Returns every strobe in order and every acquisition that
+    reached its plateau fall. angle_of turns the shifted accumulator into
     acq_angle and defaults to the detector's CORDIC.
     """
     met = met if met is not None else metrics(samples, short_coef, settings)
     angle_of = angle_of or coarse_angle
     count = len(met.plateau)
-    hold = max(1, settings.plateau_hold)
-    length = max(1, settings.acc_len)
+    hold, length, timeout_of = _count_settings(settings, changes, count)
     armed = np.ones(count, bool) if arm is None else np.asarray(arm, bool)[:count].copy()
     armed[:start] = False
     low = np.flatnonzero(~armed)
     high = np.flatnonzero(armed)
     strobes = np.array(sorted(rearm), np.int64)
-    plateau_runs = _run_lengths(met.plateau)
-    fall_runs = _run_lengths(~met.plateau)
     result = DetectResult()
     n = _next(high, 0, count)
+    load = n
 
     while n < count:
         # Search for a run of plateau samples until the arm level drops
         stop = _next(low, n, count)
-        trigger = _first_run(plateau_runs, n, hold, stop)
-        if trigger is None:
+        found = _first_run(met.plateau, n, load, hold, stop)
+        if found is None:
             n = _next(high, stop, count)
+            load = n
             continue
+        trigger = found[0]
         result.events.append(DetectEvent("agc_freeze", trigger))
 
         # Accumulate while the plateau holds
-        acc_end = trigger + length
+        acc_end = trigger + int(length[trigger])
         taken = met.plateau[trigger + 1:min(acc_end + 1, stop)]
         broken = np.flatnonzero(~taken)
         if len(broken):
             failure = trigger + 1 + int(broken[0])
             result.events.append(DetectEvent("false_trig", failure))
             n = failure + 1
+            load = failure
             continue
         if acc_end >= stop:
             n = _next(high, stop, count)
+            load = n
             continue
         span = slice(trigger + 1, acc_end + 1)
         if not met.confirm[span].any():
             result.events.append(DetectEvent("false_trig", acc_end))
             n = acc_end + 1
+            load = acc_end
             continue
         a = max(0, int(met.block_shift[trigger]) - 4)
         acc_re = int(wrap(np.sum(saturate(floor_shift(met.p_re[span], a), TERM_W)[0]), ACC_W))
@@ -241,16 +265,18 @@ def run(samples, short_coef, settings, arm=None, rearm=(), start=0, angle_of=Non
         result.events.append(DetectEvent("acq_valid", acc_end, value=(angle, incr)))
 
         # Wait for the plateau to fall, the timeout or the arm level to drop
-        timeout = max(trigger + settings.fall_timeout, acc_end + 1)
-        fall_end = _first_run(fall_runs, acc_end + 1, hold, stop)
-        if fall_end is None or fall_end > timeout:
+        timeout = max(trigger + int(timeout_of[trigger]), acc_end + 1)
+        found = _first_run(~met.plateau, acc_end + 1, acc_end, hold, stop)
+        if found is None or found[0] > timeout:
             if timeout >= stop:
                 n = _next(high, stop, count)
+                load = n
                 continue
             result.events.append(DetectEvent("false_trig", timeout))
             n = timeout + 1
+            load = timeout
             continue
-        fall = fall_end - hold + 1
+        fall_end, fall = found
         result.events.append(DetectEvent("fall_valid", fall, strobe=fall_end))
         result.acquisitions.append(Acquisition(trigger=trigger, acc_end=acc_end, acc_re=acc_re,
                                                acc_im=acc_im, angle=angle, incr=incr, fall=fall))
@@ -258,6 +284,7 @@ def run(samples, short_coef, settings, arm=None, rearm=(), start=0, angle_of=Non
         # Stay done until a rearm strobe or the arm level drops
         again = _next(strobes, fall_end + 1, count)
         n = again if again < stop else _next(high, stop, count)
+        load = n
 
     return result
 

@@ -160,3 +160,34 @@ def test_run_follows_arm_and_rearm():
     assert dropped.acquisitions[0].trigger > trigger + 102
     fall = dropped.events[-1]
     assert fall.kind == "fall_valid" and fall.strobe == fall.sample + settings.plateau_hold - 1
+
+
+def test_live_settings_reach_only_later_counts():
+    plateau = np.zeros(200, bool)
+    plateau[10:31] = True
+    plateau[32:120] = True
+    count = len(plateau)
+    met = detect.Metrics(p_re=np.zeros(count, np.int64), p_im=np.zeros(count, np.int64), r_window=None,
+                         r_both=None, plateau=plateau, confirm=np.ones(count, bool),
+                         block_shift=np.zeros(count, np.int64))
+    settings = detect.DetectSettings(plateau_hold=8, acc_len=4, fall_timeout=1000)
+
+    def events(changes):
+        found = detect.run(None, None, settings, met=met, angle_of=lambda x, y: 0, changes=changes)
+        return [(event.kind, event.sample) for event in found.events]
+
+    # Start the run count after sample 9 with the hold in force there
+    short_hold = detect.DetectSettings(plateau_hold=2, acc_len=4, fall_timeout=1000)
+    assert events([])[0] == ("agc_freeze", 17)
+    assert events([(9, short_hold)])[0] == ("agc_freeze", 11)
+    assert events([(10, short_hold)])[0] == ("agc_freeze", 17)
+
+    # Take the length at the trigger
+    long_length = detect.DetectSettings(plateau_hold=8, acc_len=30, fall_timeout=1000)
+    assert events([(17, long_length)])[:2] == [("agc_freeze", 17), ("false_trig", 31)]
+    assert events([(18, long_length)])[:2] == [("agc_freeze", 17), ("acq_valid", 21)]
+
+    # Take the timeout at the trigger
+    short_timeout = detect.DetectSettings(plateau_hold=8, acc_len=4, fall_timeout=10)
+    assert events([(17, short_timeout)])[:3] == [("agc_freeze", 17), ("acq_valid", 21), ("false_trig", 27)]
+    assert ("false_trig", 27) not in events([(18, short_timeout)])

@@ -1,5 +1,6 @@
 """Packet detector tests against the reference model and floating-point truth."""
 
+import dataclasses
 import os
 
 import cocotb
@@ -17,6 +18,10 @@ DATA_AT = COEF_AT + 256
 EVENT_LATENCY = 22
 ACQ_LATENCY = 44
 ARM_DROP_OFFSETS = range(-1, EVENT_LATENCY + 2)
+SETTING_LEAD = 18
+LIVE_CHANGES = (("plateau_hold", 32, 1), ("plateau_hold", 1, 32), ("acc_len", 512, 1), ("acc_len", 1, 512),
+                ("fall_timeout", 1152, 600))
+LIVE_OFFSETS = (-1, 0, 1)
 SAMPLE_RATE = air.SAMPLE_RATE
 SPACING = air.SUBCARRIER_SPACING
 SIDX_MOD = 1 << 16
@@ -33,6 +38,7 @@ class Stream:
         self.samples = np.zeros((NUM_ANT, 0), complex)
         self.rearm_samples = set()
         self.disarmed = []
+        self.changes = []
 
     def append(self, samples):
         samples = np.atleast_2d(samples)
@@ -52,6 +58,18 @@ class Stream:
     def disarm(self, first, last):
         self.disarmed.append((first - first % 2, last - last % 2))
 
+    def change(self, cycle, settings):
+        """Present new settings on par from this cycle on."""
+        self.changes.append((cycle, settings))
+        self.changes.sort(key=lambda change: change[0])
+
+    def settings_at(self, cycle):
+        current = self.settings
+        for first, settings in self.changes:
+            if first <= cycle:
+                current = settings
+        return current
+
     def arm_levels(self):
         levels = np.ones(self.length, dtype=bool)
         for first, last in self.disarmed:
@@ -63,19 +81,31 @@ class Stream:
         return self.samples.shape[1] - self.samples.shape[1] % 2
 
 
+def settings_word(settings, coef):
+    """The settings and short sequence fields of a stimulus word."""
+    word = (settings.plateau_frac << 19) | (settings.plateau_hold << 27) | (settings.acc_len << 35)
+    word |= (settings.confirm_frac << 46) | (settings.fall_timeout << 54)
+    return word | coef << COEF_AT
+
+
 def pack(stream, gaps=None, reset_pair=None):
     """Stimulus words, one per cycle, and the cycle that carries each pair."""
-    settings = stream.settings
-    header = (settings.plateau_frac << 19) | (settings.plateau_hold << 27) | (settings.acc_len << 35)
-    header |= (settings.confirm_frac << 46) | (settings.fall_timeout << 54)
     coef = 0
     for k in range(64):
         for c in range(2):
             coef |= int(stream.coef[k, c]) << (k * 4 + c * 2)
-    header |= coef << COEF_AT
+    words = {}
+
+    def header_at(cycle):
+        settings = stream.settings_at(cycle)
+        key = dataclasses.astuple(settings)
+        if key not in words:
+            words[key] = settings_word(settings, coef)
+        return words[key]
+
     re = np.real(stream.samples).astype(np.int64) & 0xFFF
     im = np.imag(stream.samples).astype(np.int64) & 0xFFF
-    lines = [format(header, "x")] * RESET_CYCLES
+    lines = [format(header_at(0), "x")] * RESET_CYCLES
     pair_cycle = []
     rearm_pairs = {n // 2 for n in stream.rearm_samples}
     arm_levels = stream.arm_levels()
@@ -84,11 +114,11 @@ def pack(stream, gaps=None, reset_pair=None):
     cycle = 0
     reset_cycle = None
     while pair < stream.length // 2:
-        word = header | 1 | (1 << 17)
         if pair == reset_pair and reset_cycle is None:
             reset_cycle = cycle
-            lines += [format(header, "x")] * RESET_CYCLES
+            lines += [format(header_at(cycle + i), "x") for i in range(RESET_CYCLES)]
             cycle += RESET_CYCLES
+        word = header_at(cycle) | 1 | (1 << 17)
         if gaps and rng.random() < gaps:
             lines.append(format(word, "x"))
             cycle += 1
@@ -106,8 +136,8 @@ def pack(stream, gaps=None, reset_pair=None):
         pair_cycle.append(cycle)
         pair += 1
         cycle += 1
-    for _ in range(ACQ_LATENCY + 8):
-        lines.append(format(header | 1 | (1 << 17), "x"))
+    for i in range(ACQ_LATENCY + 8):
+        lines.append(format(header_at(cycle + i) | 1 | (1 << 17), "x"))
     return lines, pair_cycle, reset_cycle
 
 
@@ -176,13 +206,27 @@ def expected_events(found, pair_cycle, first=0, low_cycles=()):
     return sorted(events, key=lambda e: (e[0], e[1]))
 
 
+def count_changes(stream, pair_cycle, first=0):
+    """Each settings change as the first sample, counted from first, whose counts take it.
+
+    A count takes the settings presented SETTING_LEAD cycles after the pair
+    of the sample that starts it.
+    """
+    reach = np.asarray(pair_cycle, np.int64) + SETTING_LEAD
+    changes = []
+    for cycle, settings in stream.changes:
+        pair = int(np.searchsorted(reach, cycle))
+        changes.append((max(0, 2 * pair - first), settings))
+    return changes
+
+
 def model_events(stream, first, last, pair_cycle):
     """Reference model run over samples first to last (a fresh start at first) and its strobes as output cycles."""
     samples = stream.samples[:, first:last]
     rearm = {n - first for n in stream.rearm_samples if first <= n < last}
     met = detect.metrics(samples, stream.coef, stream.settings)
     found = detect.run(samples, stream.coef, stream.settings, arm=stream.arm_levels()[first:last],
-                       rearm=rearm, met=met)
+                       rearm=rearm, met=met, changes=count_changes(stream, pair_cycle, first))
     low_cycles = disarmed_cycles(stream, pair_cycle)
     return met, found, expected_events(found, pair_cycle, first, low_cycles)
 
@@ -440,6 +484,98 @@ async def short_counts(dut):
         else:
             assert kinds[-1] == "fall_valid", f"{name}: the packet's plateau fall was not reported"
 
+
+
+def count_starts(kind, found, plateau, first, last):
+    """Samples from first to last at which a count of the named setting starts."""
+    if kind == "plateau_hold":
+        index = np.arange(first, last - 1)
+        return [int(n) for n in index[~plateau[index] & plateau[index + 1]]]
+    return [e.sample for e in found.events if e.kind == "agc_freeze" and first <= e.sample < last]
+
+
+def live_stream(base, packets, rng):
+    """Segments that each change one count setting live near the start of one count.
+
+    Each segment presents the old value from its first pair on, and the new
+    value at an offset from the cycle whose settings the chosen count takes.
+    The count is one whose events differ between the two values, at a sample
+    of the wanted position in its pair.
+    """
+    stream = Stream(base)
+    noise_rms = air.DEFAULT_RMS * 10 ** (-10 / 20)
+    plans = []
+    index = 0
+    for kind, old, new in LIVE_CHANGES:
+        if not packets and kind == "fall_timeout":
+            continue
+        for position in (0, 1):
+            for offset in LIVE_OFFSETS:
+                index += 1
+                new_settings = dataclasses.replace(base, **{kind: new})
+                for pad in range(16):
+                    # Lay out the segment with the old value in force
+                    kept = (stream.samples, set(stream.rearm_samples), list(stream.changes))
+                    first = stream.samples.shape[1]
+                    stream.rearm_here()
+                    stream.change(first // 2, dataclasses.replace(base, **{kind: old}))
+                    stream.noise(200 + pad, noise_rms, rng)
+                    if packets:
+                        _, samples = packet_samples(0.8e6, 10.0, 200 + index, lead=0, tail=0, num_data=0)
+                        stream.append(samples[:, :1300])
+                        stream.noise(200, noise_rms, rng)
+                    else:
+                        stream.noise(600, noise_rms, rng)
+                    last = stream.length
+
+                    # Pick a count whose events the new value changes
+                    met = detect.metrics(stream.samples[:, :last], stream.coef, stream.settings)
+                    pair_cycle = list(range(last // 2))
+                    changes = count_changes(stream, pair_cycle)
+                    run = dict(arm=stream.arm_levels(), rearm=stream.rearm_samples, met=met)
+                    found = detect.run(None, stream.coef, stream.settings, changes=changes, **run)
+                    chosen = None
+                    for start in count_starts(kind, found, met.plateau, first + 100, last - 300):
+                        if start % 2 != position:
+                            continue
+                        pair = start // 2
+                        taken = detect.run(None, stream.coef, stream.settings,
+                                           changes=changes + [(2 * pair, new_settings)], **run)
+                        missed = detect.run(None, stream.coef, stream.settings,
+                                            changes=changes + [(2 * pair + 2, new_settings)], **run)
+                        if expected_events(taken, pair_cycle) != expected_events(missed, pair_cycle):
+                            chosen = start
+                            break
+                    if chosen is not None:
+                        break
+                    stream.samples, stream.rearm_samples, stream.changes = kept
+                assert chosen is not None, f"live settings: no count for {kind} {old} to {new} in segment {index}"
+
+                # Present the new value near the cycle whose settings the count takes
+                cycle = chosen // 2 + SETTING_LEAD + offset
+                stream.change(cycle, new_settings)
+                plans.append((kind, old, new, chosen, offset))
+    return stream, plans
+
+
+@cocotb.test()
+async def live_settings_at_count_start(dut):
+    """Hold, length and timeout changed live one cycle before, at and after a count starts, on packets and on noise."""
+    rng = named_rng("detect/live", 0)
+    streams = (("live packet", SETTINGS, True),
+               ("live noise", dataclasses.replace(SETTINGS, plateau_frac=8, plateau_hold=2, confirm_frac=0), False))
+    for name, base, packets in streams:
+        stream, plans = live_stream(base, packets, rng)
+        _, pair_cycle, _ = pack(stream)
+        assert pair_cycle == list(range(len(pair_cycle))), f"{name}: the stream has input gaps"
+        for kind, old, new, start, offset in plans:
+            dut._log.info("%s: %s %d to %d at offset %+d from the count at sample %d", name, kind, old, new,
+                          offset, start)
+        found = await run_stream(dut, name, stream)
+        kinds = kinds_of(found)
+        dut._log.info("%s: %d settings changes, %d triggers, %d false, %d acquisitions, %d falls", name,
+                      len(plans), kinds.count("agc_freeze"), kinds.count("false_trig"),
+                      kinds.count("acq_valid"), kinds.count("fall_valid"))
 
 
 @cocotb.test()
