@@ -256,10 +256,21 @@ always follows its own trigger. The detector has no gain release of its own,
 because the packet sequencer drives both gain strobes from these events, as
 the section Packet sequencer describes.
 
-The settings are registered once before use, and ``Q`` follows the table
-through three registers, so a change of ``par`` or ``short_coef`` reaches the
-decisions within six cycles. Change them only while ``arm`` is low if you
-need an exact cut-over.
+A new ``plateau_hold``, ``acc_len`` or ``fall_timeout`` reaches only counts
+that start after it. A search run starts after each sample that is not a
+plateau sample, and the accumulation and the timeout start at a trigger. A
+run of the fall state starts at the end of the accumulation and after each
+plateau sample, and entering search also starts a run. A count takes the
+value in force in the cycle in which it starts and keeps it until it ends.
+A value presented on ``par`` is in force two cycles later, and the control
+takes a pair 20 cycles after it was presented on ``smp_*``. A count that
+starts at a sample of a pair therefore takes the value presented on ``par``
+18 cycles after that pair was presented.
+
+The other settings are registered once before use, and ``Q`` follows the
+table through three registers, so a change of ``plateau_frac``,
+``confirm_frac`` or ``short_coef`` reaches the decisions within six cycles.
+Change these only while ``arm`` is low if you need an exact cut-over.
 
 Coarse frequency
 ----------------
