@@ -317,7 +317,9 @@ therefore never changes that packet, and the settings of one packet always
 come from one commit. The checks are listed with the registers. After reset
 the committed set holds the reset values of the staged registers.
 
-The detector's settings are used live.
+The detector's settings are used live. A new plateau hold, accumulation
+length or fall timeout reaches only the counts that start after it, as the
+detector section of the arithmetic specification states.
 
 Enable
 ~~~~~~
