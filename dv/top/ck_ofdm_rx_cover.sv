@@ -8,13 +8,20 @@ module ck_ofdm_rx_cover
     input logic                          clk,
     input logic                          rst_n,
     input logic                          enable,
+    input logic                          draining,
+    input logic                          seq_enable,
     input logic            [        2:0] seq_state,
+    input logic                          seq_gain_frozen,
     input logic                          cur_pkt,
     input ck_ctx_slots_t                 ctx_slots,
     input logic                          seq_abort,
     input logic                          smp_valid,
     input ck_sample_pair_t               smp_data           [CFG.num_ant],
+    input logic                          arm,
     input logic                          det_freeze,
+    input logic                          det_false_trig,
+    input logic            [        2:0] det_events_decided,
+    input logic            [        2:0] det_events_leaving,
     input logic            [        1:0] det_abandon,
     input logic            [        1:0] det_plateau,
     input logic            [        2:0] det_state_start,
@@ -32,6 +39,7 @@ module ck_ofdm_rx_cover
     input ck_tag_t                       win_tag,
     input logic                          pkt_done,
     input logic                          pkt_done_pkt,
+    input logic                          beat_valid,
     input logic                          out_drop,
     input logic                          m_axis_tvalid,
     input logic                          m_axis_tready,
@@ -87,6 +95,7 @@ module ck_ofdm_rx_cover
     FALSE_TRIGGER_PLATEAU,
     FALSE_TRIGGER_CONFIRM,
     FALSE_TRIGGER_FALL_TIMEOUT,
+    DETECTOR_EMPTIED,
     COARSE_POSITIVE,
     COARSE_NEGATIVE,
     COARSE_EDGE_POSITIVE,
@@ -99,6 +108,9 @@ module ck_ofdm_rx_cover
     CORRECTIONS_SEVERAL,
     BACK_TO_BACK_SWITCH,
     BACK_TO_BACK_NEW_SETTINGS,
+    TRIGGER_WITH_OWN_FALSE,
+    OWED_RELEASE_DROPPED,
+    FALSE_THEN_TRIGGER,
     STALL_AT_BOUND_CP64,
     STALL_AT_BOUND_CP128,
     DROP_STALL_CP64,
@@ -109,6 +121,8 @@ module ck_ofdm_rx_cover
     DISABLE_IN_ACQUISITION,
     DISABLE_IN_FINE_SEARCH,
     DISABLE_IN_RUN,
+    ENABLE_DURING_DRAIN,
+    DRAIN_BEAT_DISCARDED,
     RESET_IN_SEARCH,
     RESET_IN_ACQUISITION,
     RESET_IN_FINE_SEARCH,
@@ -159,6 +173,8 @@ module ck_ofdm_rx_cover
   logic                             was_running;
   logic                             prev_enable;
   logic            [           2:0] prev_state;
+  logic                             prev_arm;
+  logic                             abandoned_in_pair;
   logic                             stream_open;
   logic            [           1:0] framing;
   logic            [     VER_W-1:0] last_ver         [         2];
@@ -191,6 +207,7 @@ module ck_ofdm_rx_cover
   logic            [           1:0] abandon_plateau;
   logic            [           1:0] abandon_confirm;
   logic            [           1:0] abandon_timeout;
+  logic                             search_trigger;
 
   // Take the magnitude sum of one sample pair
   function automatic longint unsigned pair_level(input ck_sample_pair_t pair);
@@ -263,6 +280,7 @@ module ck_ofdm_rx_cover
   assign reset_arrives = !rst_n && seen_reset && was_running;
   assign beat_taken = m_axis_tvalid && m_axis_tready;
   assign window_start = win_valid && win_first;
+  assign search_trigger = seq_enable && seq_state == SEQ_SEARCH && det_freeze;
   assign passed = dec_valid && dec_ok;
   assign passed_cp_long = ctx_slots[cur_pkt].cp_long;
   assign passed_mask = ctx_slots[cur_pkt].ant_mask;
@@ -288,6 +306,7 @@ module ck_ofdm_rx_cover
     hit[FALSE_TRIGGER_PLATEAU] = |abandon_plateau;
     hit[FALSE_TRIGGER_CONFIRM] = |abandon_confirm;
     hit[FALSE_TRIGGER_FALL_TIMEOUT] = |abandon_timeout;
+    hit[DETECTOR_EMPTIED] = prev_arm && !arm && (|det_events_decided || |det_events_leaving);
     hit[COARSE_POSITIVE] = acq_valid && acq_angle > 0;
     hit[COARSE_NEGATIVE] = acq_valid && acq_angle < 0;
     hit[COARSE_EDGE_POSITIVE] = acq_valid && int'(acq_angle) >= WRAP_EDGE;
@@ -309,6 +328,11 @@ module ck_ofdm_rx_cover
     hit[BACK_TO_BACK_SWITCH] = det_freeze && |framing;
     hit[BACK_TO_BACK_NEW_SETTINGS] = switch_delay[1] && ctx_slots[0] != ctx_slots[1];
 
+    // Triggers and false triggers in one pair
+    hit[TRIGGER_WITH_OWN_FALSE] = search_trigger && det_false_trig;
+    hit[OWED_RELEASE_DROPPED] = search_trigger && seq_gain_frozen && abandoned_in_pair;
+    hit[FALSE_THEN_TRIGGER] = seq_enable && seq_state == SEQ_ACQUIRE && det_false_trig && det_freeze;
+
     // Stalls and drops
     hit[STALL_AT_BOUND_CP64] = bound_pending == 1 && !out_drop && !bound_cp_long;
     hit[STALL_AT_BOUND_CP128] = bound_pending == 1 && !out_drop && bound_cp_long;
@@ -324,6 +348,11 @@ module ck_ofdm_rx_cover
       hit[DISABLE_IN_FINE_SEARCH] = prev_state == SEQ_FINE;
       hit[DISABLE_IN_RUN] = prev_state == SEQ_RUN;
     end
+
+    // Drain after a disable
+    hit[ENABLE_DURING_DRAIN]  = !prev_enable && enable && draining;
+    hit[DRAIN_BEAT_DISCARDED] = beat_valid && draining;
+
     if (reset_arrives) begin
       hit[RESET_IN_SEARCH] = prev_state == SEQ_SEARCH;
       hit[RESET_IN_ACQUISITION] = prev_state == SEQ_ACQUIRE;
@@ -370,6 +399,8 @@ module ck_ofdm_rx_cover
     was_running <= rst_n && seen_reset;
     prev_enable <= rst_n && enable;
     prev_state  <= seq_state;
+    prev_arm    <= rst_n && arm;
+    abandoned_in_pair <= rst_n && search_trigger && det_false_trig;
   end
 
   // Track the output stream and stalls
@@ -500,13 +531,20 @@ bind ck_ofdm_rx ck_ofdm_rx_cover #(
     .clk                (clk),
     .rst_n              (rst_n),
     .enable             (enable),
+    .draining           (draining),
+    .seq_enable         (seq_enable),
     .seq_state          (seq_state),
+    .seq_gain_frozen    (u_rx_ctrl.gain_frozen_q),
     .cur_pkt            (cur_pkt),
     .ctx_slots          (ctx_slots),
     .seq_abort          (seq_abort),
     .smp_valid          (smp_valid),
     .smp_data           (smp_data),
+    .arm                (arm),
     .det_freeze         (det_freeze),
+    .det_false_trig     (det_false_trig),
+    .det_events_decided ({u_detect.trigger_q, u_detect.abandon_q, u_detect.fall_q}),
+    .det_events_leaving ({u_detect.freeze_out_q, u_detect.false_out_q, u_detect.fall_out_q}),
     .det_abandon        (u_detect.u_ctrl.abandon),
     .det_plateau        (u_detect.u_ctrl.plat),
     .det_state_start    (u_detect.u_ctrl.view_start.state),
@@ -524,6 +562,7 @@ bind ck_ofdm_rx ck_ofdm_rx_cover #(
     .win_tag            (win_tag),
     .pkt_done           (pkt_done),
     .pkt_done_pkt       (pkt_done_pkt),
+    .beat_valid         (beat_valid),
     .out_drop           (out_drop),
     .m_axis_tvalid      (m_axis_tvalid),
     .m_axis_tready      (m_axis_tready),
