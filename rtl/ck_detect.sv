@@ -97,6 +97,7 @@ module ck_detect
 
   // Accumulation
   logic [1:0] include_q;
+  logic [1:0] take;
   logic clear_q;
   logic [ACC_STAGE-1:CTRL_STAGE+1] end_q;
   logic signed [DET_P_W-1:0] acc_p_re_q[2];
@@ -378,11 +379,16 @@ module ck_detect
     acc_shift_q <= ctrl_shift;
   end
 
+  // Drop the first sample's term ahead of a trigger on the second
+  // The clear acts on the whole pair, so a term that closed an unconfirmed accumulation in the
+  // same pair would otherwise open the next sum.
+  assign take = {include_q[1], include_q[0] && !trigger_second_q};
+
   // Shift, saturate and mask the terms
   always_ff @(posedge clk) begin
     for (int unsigned j = 0; j < 2; j++) begin
-      term_re_q[j] <= include_q[j] ? acc_term(acc_p_re_q[j], acc_shift_q[j]) : DET_TERM_W'(0);
-      term_im_q[j] <= include_q[j] ? acc_term(acc_p_im_q[j], acc_shift_q[j]) : DET_TERM_W'(0);
+      term_re_q[j] <= take[j] ? acc_term(acc_p_re_q[j], acc_shift_q[j]) : DET_TERM_W'(0);
+      term_im_q[j] <= take[j] ? acc_term(acc_p_im_q[j], acc_shift_q[j]) : DET_TERM_W'(0);
     end
   end
 

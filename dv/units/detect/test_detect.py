@@ -441,6 +441,27 @@ async def short_counts(dut):
             assert kinds[-1] == "fall_valid", f"{name}: the packet's plateau fall was not reported"
 
 
+@cocotb.test()
+async def trigger_after_unconfirmed_end(dut):
+    """A trigger on the second sample of a pair whose first sample ended an unconfirmed accumulation sums from empty."""
+    noise_rms = air.DEFAULT_RMS * 10 ** (-10 / 20)
+    for length in (1, 2, 3):
+        settings = detect.DetectSettings(plateau_frac=4, plateau_hold=1, acc_len=length, confirm_frac=20)
+        stream = Stream(settings)
+        stream.noise(3000, noise_rms, named_rng("detect/stale", 0))
+        stream.rearm_samples.update(range(0, 3000, 100))
+
+        # Find acquisitions whose trigger follows an accumulation that ended on the plateau without a confirm
+        met = detect.metrics(stream.samples, stream.coef, settings)
+        found = detect.run(stream.samples, stream.coef, settings, rearm=stream.rearm_samples, met=met)
+        unconfirmed = {e.sample for e in found.events if e.kind == "false_trig" and met.plateau[e.sample]}
+        cases = [a.trigger for a in found.acquisitions if a.trigger % 2 == 1 and a.trigger - 1 in unconfirmed]
+        name = f"unconfirmed end {length}"
+        dut._log.info("%s: model acquisitions triggered right after an unconfirmed end at samples %s", name, cases)
+        assert cases, f"{name}: the stimulus gives no trigger right after an unconfirmed end in one pair"
+        await run_stream(dut, name, stream)
+
+
 
 @cocotb.test()
 async def dense_channel_at_reset_confirm(dut):
