@@ -70,6 +70,29 @@ def derotate(samples, first, incr, changes=()):
     return out, track
 
 
+def derotate_origins(samples, origins, start=0):
+    """Turn every antenna as the derotator does across acquisitions.
+
+    origins lists (first sample, increment, changes) of each acquisition in
+    order. Each is in effect from its first sample up to the next one's, so
+    the samples ahead of an origin keep the previous acquisition's phase and
+    increment, and the samples before the first origin keep phase zero.
+    Samples before start are returned unturned.
+    """
+    samples = np.atleast_2d(samples)
+    out = samples.astype(complex).copy()
+    ends = [first for first, _, _ in origins[1:]] + [samples.shape[1]]
+    for (first, incr, changes), end in zip(origins, ends):
+        end = min(end, samples.shape[1])
+        low = max(first, start)
+        if end <= low:
+            continue
+        track = phase_track(first, end - first, incr, changes)
+        for row in range(samples.shape[0]):
+            out[row, low:end] = rotate(samples[row, low:end], track.phase[low - first:])
+    return out
+
+
 # Control rules shared with the transaction-level receiver
 
 def acquisition_origin(acc_end):

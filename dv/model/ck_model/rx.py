@@ -227,30 +227,37 @@ def prepare(samples, tables, config, segments=None):
     return masked, detect.metrics(masked, tables.short_coef, config.detect)
 
 
-def acquire(masked, tables, config, metrics, search=0):
+def acquire(masked, tables, config, metrics, search=0, origins=None):
     """Detect one packet from sample search on and decide its fine timing.
 
-    Returns the detector's events, the packet record (None when no
-    acquisition completes), the first derotated sample and the decision cycle.
+    origins, when given, lists (first sample, increment, changes) of the
+    acquisitions before the search. The derotator turns the samples ahead of
+    this acquisition's origin with them, and the list gains an entry for each
+    ``acq_valid`` of this search. Returns the detector's events, the packet
+    record (None when no acquisition completes), the first derotated sample
+    and the decision cycle.
     """
     period = config.period
     hold = config.detect.plateau_hold
     found = detect.detect(masked, tables.short_coef, config.detect, start=search,
                           angle_of=lambda x, y: common.cordic_angle(x, y, 20, 16), met=metrics)
     events = [(event.kind, event.sample) for event in found.events]
+    origins = [] if origins is None else origins
+    origins.extend((2 * acquisition_origin(event.sample), event.value[1], ())
+                   for event in found.events if event.kind == "acq_valid")
     acq = found.acquisition
     if acq is None:
         return events, None, None, None
 
-    # Derotate from the acquisition origin
+    # Derotate from each acquisition origin, the pairs ahead of this one under the one before
     origin = acquisition_origin(acq.acc_end)
     first = 2 * origin
-    rotated, _ = derotate.derotate(masked, first, acq.incr)
-
-    # Decide the fine timing
     settings = config.timing
     settings.cp_long = config.cp_long
     theta_s = acq.fall + settings.search_offset
+    rotated = derotate.derotate_origins(masked, origins, start=max(0, theta_s))
+
+    # Decide the fine timing
     late = opening_late(acq.fall, hold, theta_s)
     try:
         decision = timing.fine_timing(rotated, tables.long_coef, acq.fall, settings, late=late, origin=origin)
@@ -298,6 +305,7 @@ def receive_packets(samples, tables, configs, ready=None, enable=None, search=0)
     framer = FramerState()
     previous = None
     segments = [(0, configs[0].ant_mask)]
+    origins = []
 
     while True:
         config = configs[min(len(result.packets), len(configs) - 1)]
@@ -312,7 +320,7 @@ def receive_packets(samples, tables, configs, ready=None, enable=None, search=0)
         masked, metrics = prepared[key]
 
         # Acquire the next packet
-        events, packet, first, decision_cycle = acquire(masked, tables, config, metrics, search)
+        events, packet, first, decision_cycle = acquire(masked, tables, config, metrics, search, origins=origins)
         result.events.extend(events)
         if packet is None:
             break
@@ -334,6 +342,9 @@ def receive_packets(samples, tables, configs, ready=None, enable=None, search=0)
         beats_from = len(result.beats)
         _run_packet(masked, tables, config, norm, packet, first, decision_cycle, framer)
         result.beats.extend(packet.beats)
+
+        # Keep the landed corrections, which turn the samples up to the next origin
+        origins[-1] = (first, packet.incr, tuple(packet.changes))
         previous = (len(result.packets) - 1, masked, tables, config, first, decision_cycle, state, beats_from)
         packet.end, packet.rearm = packet_end(packet, config, decision_cycle)
         if packet.end > count:

@@ -195,6 +195,64 @@ def test_late_trigger_fails_sync():
     assert outcomes[400] == (timing.REASON_LATE, True, "sync_fail")
 
 
+def phase_by_sample(count, origins):
+    """Phase of every sample by phi(n) = phi(n-1) + inc(n), restarting at phi(2o) = acq_incr at each origin."""
+    starts = {first: (incr, dict(changes)) for first, incr, changes in origins}
+    phase = np.zeros(count, np.int64)
+    phi = inc = 0
+    steps = {}
+    for n in range(count):
+        if n in starts:
+            inc, steps = starts[n]
+            phi = 0
+        inc = (inc - steps.get(n, 0)) % (1 << 32)
+        phi = (phi + inc) % (1 << 32)
+        phase[n] = phi
+    return phase
+
+
+def test_fine_timing_sees_the_previous_rotation_ahead_of_the_origin():
+    tables = air.make_tables()
+    config = settings(1)
+    config.ant_mask = 1
+    config.detect.plateau_frac = 4
+    config.detect.plateau_hold = 3
+    config.detect.acc_len = 1
+    config.detect.confirm_frac = 20
+    hold = config.detect.plateau_hold
+    rms = air.DEFAULT_RMS * 10 ** (-10 / 20)
+    rng = np.random.default_rng(2)
+    noise = channel.quantize(rms / np.sqrt(2) * (rng.standard_normal(12000) + 1j * rng.standard_normal(12000)))
+    samples = np.concatenate([noise, np.zeros(2048)])[None, :]
+    result = rx.receive(samples, tables, config)
+
+    # Place every acquisition's origin, with the corrections that landed in its packet
+    acquisitions = [sample for kind, sample in result.events if kind == "acq_valid"]
+    assert len(acquisitions) == len(result.packets), "an acquisition timed out without a packet record"
+    origins = [(2 * rx.acquisition_origin(p.trigger + 1), p.incr, tuple(p.changes)) for p in result.packets]
+    print(f"{len(result.packets)} acquisitions, origins {[first for first, _, _ in origins]}")
+
+    # Decide each fine timing again on samples turned sample by sample
+    phase = phase_by_sample(samples.shape[1], origins)
+    turned = samples.astype(complex).copy()
+    first = origins[0][0]
+    turned[0, first:] = rx.derotate.rotate(samples[0, first:], phase[first:])
+    changed = 0
+    for packet in result.packets:
+        origin = rx.acquisition_origin(packet.trigger + 1)
+        theta_s = packet.fall + config.timing.search_offset
+        late = rx.opening_late(packet.fall, hold, theta_s)
+        want = timing.fine_timing(turned, tables.long_coef, packet.fall, config.timing, late=late, origin=origin)
+        assert packet.decision == want, f"trigger {packet.trigger}: decision {packet.decision}, expected {want}"
+
+        # Count the decisions that phase zero ahead of the origin would change
+        alone, _ = rx.derotate.derotate(samples, 2 * origin, packet.incr)
+        if timing.fine_timing(alone, tables.long_coef, packet.fall, config.timing, late=late, origin=origin) != want:
+            changed += 1
+    print(f"{changed} of {len(result.packets)} decisions depend on the rotation ahead of the origin")
+    assert changed, "no decision reads samples ahead of its origin"
+
+
 def test_window_spacing_follows_the_previous_packet_period():
     tables, samples = single_capture(1)
     config = settings(1)

@@ -40,11 +40,11 @@ def receive_with_second_decision(monkeypatch, tables, config, samples, decision_
     real = rx.acquire
     calls = []
 
-    def acquire(masked, tables, config, metrics, search=0):
+    def acquire(masked, tables, config, metrics, search=0, origins=None):
         calls.append(search)
         if len(calls) > 2:
             return [], None, None, None
-        events, packet, first, cycle = real(masked, tables, config, metrics, 0)
+        events, packet, first, cycle = real(masked, tables, config, metrics, 0, origins=origins)
         if len(calls) == 2:
             written = decision_cycle - rx.INPUT_LATENCY - rx.DEROTATE_LATENCY
             decision = dataclasses.replace(packet.decision, start=2 * (written - SECOND_LEAD))

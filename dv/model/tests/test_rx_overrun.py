@@ -34,8 +34,8 @@ def receive_decided_late(monkeypatch, tables, config, samples, lead):
     """Receive the capture's packet with its decision moved to the cycle that gives the LS1 window a lead."""
     real = rx.acquire
 
-    def acquire(masked, tables, config, metrics, search=0):
-        events, packet, first, cycle = real(masked, tables, config, metrics, search)
+    def acquire(masked, tables, config, metrics, search=0, origins=None):
+        events, packet, first, cycle = real(masked, tables, config, metrics, search, origins=origins)
         if packet is not None:
             cycle = (packet.decision.start >> 1) + lead + rx.INPUT_LATENCY + rx.DEROTATE_LATENCY
         return events, packet, first, cycle
