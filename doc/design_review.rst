@@ -499,3 +499,23 @@ Faults at the ports
      - ``test-framer``, ``test-top-strobes-small``
        ``hold1_false_then_trigger``, ``hold1_packets_keep_detecting`` and
        ``strobes_every_short_setting``
+   * - 6
+     - ``ACC_LEN`` 1 to 3 at short holds. An accumulation ends unconfirmed on
+       sample 0 of a pair and a new trigger completes on sample 1. The
+       accumulator cleared for the whole pair, so sample 0's term opened
+       the new sum and the coarse angle was wrong.
+     - medium
+     - The term of the first sample is dropped when the second sample of
+       its pair triggers.
+     - ``test-detect`` ``trigger_after_unconfirmed_end``,
+       ``test-top-strobes-short-small``
+   * - 7
+     - ``DET0`` or ``DET1`` written in the cycle in which a count starts.
+       The count loaded the new value but tested its end against the old
+       one, so ``ACC_LEN`` 512 to 1 ran an accumulation of about 4,096
+       samples and 32 to 1 for ``PLATEAU_HOLD`` delayed a trigger by about
+       256 samples.
+     - medium
+     - Each count loads its value and tests its end from one registered
+       copy of the setting.
+     - ``test-detect`` ``live_settings_at_count_start``
