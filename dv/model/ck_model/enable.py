@@ -5,13 +5,11 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import rx as receiver
+from . import strobes as sequencer
 
 DETECT_LATENCY = 22
 DRAIN_CYCLES = 1024
 LOOKAHEAD_PAIRS = 4096
-
-# Detector events that the sequencer counts
-COUNTED = ("agc_freeze", "false_trig")
 
 
 @dataclass
@@ -73,41 +71,43 @@ def leave_cycle(kind, sample, hold):
     return receiver.smp_cycle(sample) + DETECT_LATENCY
 
 
-def epoch_strobes(events, packets, cut=None):
-    """Gain strobes and counted events of one enabled stretch.
+def stretch_gain(events, packets, configs, cut=None):
+    """Gain trace and counted events of one enabled stretch, in clock cycles.
 
-    events are (kind, sample, leave cycle); a cut is the cycle w + 1 in which
-    the sequencer first sees ENABLE clear.
+    events are (kind, sample, leave cycle) of the detector and the packet
+    ends, packets the records left after the cut. A cut is the cycle w + 1
+    in which the sequencer first sees ENABLE clear, and only the events that
+    leave before it are counted.
     """
-    strobes = []
-    counted = []
-    last_freeze = None
-    for kind, sample, cycle in events:
-        if cut is not None and cycle > cut:
-            continue
-        seen = cut is None or cycle < cut
-        if kind == "agc_freeze":
-            strobes.append((cycle, "agc_freeze"))
-            last_freeze = cycle
-        elif kind == "false_trig":
-            strobes.append((cycle + 1 if cycle == last_freeze else cycle, "agc_release"))
-        if seen:
-            counted.append((kind, sample))
+    ends = ({sample for kind, sample, _ in events if kind == "pkt_end"}
+            & {packet.end for packet in packets if packet.end is not None})
+    seen = receiver.RxResult(events=[(kind, sample) for kind, sample, _ in events
+                                     if kind != "pkt_end" or sample in ends],
+                             packets=packets)
+    trace = sequencer.follow(seen, configs, receiver.smp_cycle, cut)
 
-    # Release after each sync failure and packet end that the sequencer saw
+    # Count the detector events before the cut, then each sync failure and packet end
+    counted = [(kind, sample) for kind, sample, cycle in events
+               if kind not in ("sync_fail", "pkt_end") and (cut is None or cycle < cut)]
     for packet in packets:
-        if not packet.decision.ok and (cut is None or packet.decided < cut):
-            strobes.append((packet.decided + 1, "agc_release"))
+        if not packet.decision.ok:
             counted.append(("sync_fail", packet.decision.start))
-        elif packet.decision.ok and packet.rearm is not None and (cut is None or packet.rearm <= cut):
-            strobes.append((packet.rearm, "agc_release"))
+        elif packet.end in ends:
             counted.append(("pkt_end", packet.end))
-    strobes.sort()
+    return trace, counted
 
-    # Release a gain still frozen when the sequencer goes idle
-    if cut is not None and strobes and strobes[-1][1] == "agc_freeze":
-        strobes.append((cut + 1, "agc_release"))
-    return strobes, counted
+
+def merge_gain(total, trace):
+    """Add the trace of one stretch to the trace of the capture."""
+    total.freezes.extend(trace.freezes)
+    total.releases.extend(trace.releases)
+    total.detections += trace.detections
+    total.false_triggers += trace.false_triggers
+    total.sync_failures += trace.sync_failures
+    for kind, cycles in trace.pairs.items():
+        total.pairs[kind].extend(cycles)
+    total.error = total.error or trace.error
+    return total
 
 
 def cut_packet(packet, cut):
@@ -155,7 +155,8 @@ def receive(samples, tables, configs, ready=None, enable=None):
     pair_of = np.cumsum(taken) - 1
     kept = samples[:, :2 * pairs].reshape(samples.shape[0], pairs, 2)[:, taken].reshape(samples.shape[0], -1)
 
-    result = EnableResult(saturated=receiver.saturated_pairs(kept, configs[0].ant_mask), stretches=runs)
+    result = EnableResult(saturated=receiver.saturated_pairs(kept, configs[0].ant_mask), stretches=runs,
+                          gain=sequencer.GainTrace())
     begins = [0] + [run.resume for run in runs]
     ends = [run.disable for run in runs] + [pairs - 1]
     for index, (begin, end) in enumerate(zip(begins, ends)):
@@ -170,30 +171,26 @@ def receive(samples, tables, configs, ready=None, enable=None):
         done = len([p for p in result.packets if p.decided is not None])
         part = receiver.receive_packets(kept[:, :2 * last], tables, configs[min(done, len(configs) - 1):],
                                         search=2 * int(pair_of[begin]))
-        events = [(kind, sample + 2 * shift, leave_cycle(kind, sample, hold) + shift)
-                  for kind, sample in part.events if kind not in ("sync_fail", "pkt_end")]
+        events = [(kind, sample + 2 * shift, leave_cycle(kind, sample, hold) + shift) for kind, sample in part.events]
         packets = [shift_packet(packet, shift, 2 * shift) for packet in part.packets]
 
         # Cut the stretch at the cycle that first sees ENABLE clear
         cut = end + 1 if index < len(runs) else None
         if cut is not None:
             packets = [cut_packet(packet, cut) for packet in packets if packet.decided < cut]
-        strobes, counted = epoch_strobes(events, packets, cut)
-        result.strobes.extend(strobes)
+        trace, counted = stretch_gain(events, packets, configs[min(done, len(configs) - 1):], cut)
+        merge_gain(result.gain, trace)
         result.events.extend(counted)
         result.packets.extend(packets)
         result.configs.extend(part.configs[:len(packets)])
         for packet in packets:
             result.beats.extend(packet.beats)
 
+    result.strobes = result.gain.strobes()
     result.beats.sort(key=lambda beat: beat["cycle"])
     return receiver._deliver(result, ready, symbol_enable(runs))
 
 
 def strobes(result, configs):
     """Gain strobes of a result received without a disable, as (cycle, name)."""
-    hold = configs[0].detect.plateau_hold
-    events = [(kind, sample, leave_cycle(kind, sample, hold)) for kind, sample in result.events
-              if kind not in ("sync_fail", "pkt_end")]
-    found, _ = epoch_strobes(events, result.packets)
-    return found
+    return sequencer.follow(result, configs, receiver.smp_cycle).strobes()

@@ -115,7 +115,7 @@ def _inputs(result, configs, smp_cycle):
     return cycles
 
 
-def follow(result, configs, smp_cycle):
+def follow(result, configs, smp_cycle, cut=None):
     """Step the sequencer and the gain strobes over a receiver result, one cycle at a time.
 
     The receiver is enabled from reset. configs are the committed sets in
@@ -123,20 +123,25 @@ def follow(result, configs, smp_cycle):
     a sample's pair is on smp_*. An event in a state that cannot take it
     ends the trace with its error, because a stimulus made up for another
     unit can break the sequencer's rules.
+
+    cut, when given, is the cycle w + 1 in which the sequencer first sees
+    ENABLE clear. Its events drive the strobes but are not counted, the
+    sequencer is idle from the next cycle on, and later events are lost.
     """
     trace = GainTrace()
     try:
-        _step(trace, _inputs(result, configs, smp_cycle))
+        _step(trace, _inputs(result, configs, smp_cycle), cut)
     except SequenceError as error:
         trace.error = str(error)
     return trace
 
 
-def _step(trace, cycles):
+def _step(trace, cycles, cut=None):
     state = SEARCH
     frozen = False
-    for cycle in range(max(cycles, default=0) + 2):
-        now = cycles.get(cycle, {})
+    end = max(cycles, default=0) + 2 if cut is None else cut + 2
+    for cycle in range(end):
+        now = cycles.get(cycle, {}) if cut is None or cycle <= cut else {}
         trigger = now.get("agc_freeze", False)
         false_trigger = now.get("false_trig", False)
 
@@ -170,7 +175,9 @@ def _step(trace, cycles):
             raise SequenceError(f"cycle {cycle}: packet end in state {state}")
 
         # Take the events
-        if state in (SEARCH, ACQ):
+        if cycle == cut:
+            state = IDLE
+        elif state in (SEARCH, ACQ):
             try:
                 reaction = react(state, trigger, false_trigger, now.get("trigger_first", True))
             except SequenceError as error:
