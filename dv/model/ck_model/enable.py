@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import derotate
 from . import rx as receiver
 from . import strobes as sequencer
 
@@ -110,6 +111,29 @@ def merge_gain(total, trace):
     return total
 
 
+def taken_origins(part, history, shift, cut):
+    """Acquisitions of a stretch that the derotator keeps across its disable, after the history before it.
+
+    An acquisition is kept when its acq_valid leaves by the cut, and a
+    correction of it when it lands at a pair presented by the cut, because
+    the abort in the cycle after the cut drops whatever is pending. Cycles
+    are clock cycles, shift pairs ahead of the taken pairs.
+    """
+    acquisitions = [sample for kind, sample in part.events if kind == "acq_valid"]
+    found = part.origins[len(history):]
+    if len(found) != len(acquisitions):
+        raise AssertionError(f"{len(acquisitions)} acquisitions give {len(found)} origins")
+    if cut is None:
+        return history + found
+    kept = []
+    for acc_end, (first, incr, changes) in zip(acquisitions, found):
+        if receiver.smp_cycle(acc_end) + derotate.ACQ_LATENCY + shift > cut:
+            break
+        landed = tuple((start, delta) for start, delta in changes if receiver.smp_cycle(start) + shift <= cut)
+        kept.append((first, incr, landed))
+    return history + kept
+
+
 def cut_packet(packet, cut):
     """Keep what a disable seen in cycle cut leaves of a packet decided before it."""
     packet.windows = [window for window in packet.windows if window.issue <= cut]
@@ -143,7 +167,10 @@ def receive(samples, tables, configs, ready=None, enable=None):
     Pairs of cycles with ENABLE low are not taken. Each enabled stretch is
     received on the pairs taken so far, so the detector's windows span the
     stretches as the pairs enter it, and searches from the resume cycle.
-    Events leaving after the cycle that sees ENABLE clear are lost.
+    Events leaving after the cycle that sees ENABLE clear are lost. The
+    derotator keeps its phase and increment across a disable, so each
+    stretch turns the samples ahead of its first origin with the
+    acquisitions kept before it.
     """
     samples = np.atleast_2d(np.asarray(samples))
     pairs = samples.shape[1] // 2
@@ -157,6 +184,7 @@ def receive(samples, tables, configs, ready=None, enable=None):
 
     result = EnableResult(saturated=receiver.saturated_pairs(kept, configs[0].ant_mask), stretches=runs,
                           gain=sequencer.GainTrace())
+    history = []
     begins = [0] + [run.resume for run in runs]
     ends = [run.disable for run in runs] + [pairs - 1]
     for index, (begin, end) in enumerate(zip(begins, ends)):
@@ -170,7 +198,7 @@ def receive(samples, tables, configs, ready=None, enable=None):
         shift = begin - int(pair_of[begin])
         done = len([p for p in result.packets if p.decided is not None])
         part = receiver.receive_packets(kept[:, :2 * last], tables, configs[min(done, len(configs) - 1):],
-                                        search=2 * int(pair_of[begin]))
+                                        search=2 * int(pair_of[begin]), origins=history)
         events = [(kind, sample + 2 * shift, leave_cycle(kind, sample, hold) + shift) for kind, sample in part.events]
         packets = [shift_packet(packet, shift, 2 * shift) for packet in part.packets]
 
@@ -181,6 +209,7 @@ def receive(samples, tables, configs, ready=None, enable=None):
         trace, counted = stretch_gain(events, packets, configs[min(done, len(configs) - 1):], cut)
         merge_gain(result.gain, trace)
         result.events.extend(counted)
+        history = taken_origins(part, history, shift, cut)
         result.packets.extend(packets)
         result.configs.extend(part.configs[:len(packets)])
         for packet in packets:

@@ -137,6 +137,7 @@ class RxResult:
     cuts: list = field(default_factory=list)
     saturated: list = field(default_factory=list)
     gain: strobes.GainTrace = None
+    origins: list = field(default_factory=list)
 
 
 @dataclass
@@ -281,7 +282,7 @@ def receive(samples, tables, config, ready=None, enable=None):
     return receive_packets(samples, tables, [config], ready=ready, enable=enable)
 
 
-def receive_packets(samples, tables, configs, ready=None, enable=None, search=0):
+def receive_packets(samples, tables, configs, ready=None, enable=None, search=0, origins=()):
     """Receive a capture with one committed configuration per packet.
 
     Packet i, counted over the acquisitions that reach a fine-timing
@@ -293,6 +294,8 @@ def receive_packets(samples, tables, configs, ready=None, enable=None, search=0)
     ``enable.receive``. A packet's antenna mask holds from the second pair
     after the resume pair of the re-arm before it. The first configuration's
     mask holds from the start. The detector searches from sample search.
+    origins lists the acquisitions before it as ``acquire`` takes them, and
+    the result's origins list them with the acquisitions of this capture.
     """
     configs = list(configs)
     if _low_cycles(enable):
@@ -305,7 +308,8 @@ def receive_packets(samples, tables, configs, ready=None, enable=None, search=0)
     framer = FramerState()
     previous = None
     segments = [(0, configs[0].ant_mask)]
-    origins = []
+    origins = list(origins)
+    result.origins = origins
 
     while True:
         config = configs[min(len(result.packets), len(configs) - 1)]

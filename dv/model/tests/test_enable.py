@@ -3,7 +3,7 @@
 import numpy as np
 import pytest
 
-from ck_model import air, channel, enable, measure, rx
+from ck_model import air, channel, enable, measure, rx, timing
 
 LEAD = 300
 
@@ -130,3 +130,82 @@ def test_no_disable_changes_nothing():
     high = rx.receive(samples, tables, config, enable=[True] * 20000)
     assert [beat for _, beat in plain.stream] == [beat for _, beat in high.stream]
     assert plain.events == high.events
+
+
+def phase_by_sample(count, origins):
+    """Phase of every sample by phi(n) = phi(n-1) + inc(n), restarting at phi(2o) = acq_incr at each origin."""
+    starts = {first: (incr, dict(changes)) for first, incr, changes in origins}
+    phase = np.zeros(count, np.int64)
+    phi = inc = 0
+    steps = {}
+    for n in range(count):
+        if n in starts:
+            inc, steps = starts[n]
+            phi = 0
+        inc = (inc - steps.get(n, 0)) % (1 << 32)
+        phi = (phi + inc) % (1 << 32)
+        phase[n] = phi
+    return phase
+
+
+def test_resume_turns_the_samples_ahead_of_the_origin_with_the_rotation_before_the_disable():
+    tables = air.make_tables()
+    config = reset_config()
+    hold = config.detect.plateau_hold
+    first = packet(tables, "test/enable/history/first")
+    second = packet(tables, "test/enable/history/second", lead=0)
+
+    # Resume the search 240 pairs into the second packet's short section, late enough to move its origin past LS1
+    w = 3000
+    resume = w + enable.DRAIN_CYCLES
+    gap = np.zeros((1, 2 * (resume - 240) - first.shape[1]), complex)
+    samples = np.concatenate([first, gap, second], axis=1)
+    result = rx.receive(samples, tables, config, enable=low(w + 1, w + 2))
+    earlier, later = result.packets
+    print(f"first packet: increment {earlier.incr}, re-arm {earlier.rearm}; second: trigger {later.trigger}")
+    assert earlier.decision.ok and earlier.rearm < w and earlier.incr != 0
+    assert later.trigger >= 2 * resume
+
+    # Place both origins among the pairs taken, which leave out the two with ENABLE low
+    skipped = 4
+    kept = np.delete(samples, range(2 * (w + 1), 2 * (w + 3)), axis=1)
+    acquisitions = [sample for kind, sample in result.events if kind == "acq_valid"]
+    assert len(acquisitions) == 2, f"acquisitions {acquisitions}"
+    origin = rx.acquisition_origin(acquisitions[1] - skipped)
+    origins = [(2 * rx.acquisition_origin(acquisitions[0]), earlier.incr, tuple(earlier.changes)),
+               (2 * origin, later.incr, ())]
+    fall = later.fall - skipped
+    theta_s = fall + config.timing.search_offset
+    print(f"second packet: search from sample {theta_s}, origin at sample {2 * origin}, decision {later.decision}")
+    assert theta_s < 2 * origin
+
+    # Decide the second packet's timing on samples turned one at a time across the disable
+    phase = phase_by_sample(kept.shape[1], origins)
+    turned = kept.astype(complex).copy()
+    turned[0, origins[0][0]:] = rx.derotate.rotate(kept[0, origins[0][0]:], phase[origins[0][0]:])
+    late = rx.opening_late(fall, hold, theta_s)
+    want = timing.fine_timing(turned, tables.long_coef, fall, config.timing, late=late, origin=origin)
+    assert later.decision == want, f"decision {later.decision}, expected {want}"
+
+    # Check that phase zero ahead of the origin would decide otherwise
+    alone, _ = rx.derotate.derotate(kept, 2 * origin, later.incr)
+    other = timing.fine_timing(alone, tables.long_coef, fall, config.timing, late=late, origin=origin)
+    print(f"with phase zero ahead of the origin: {other}")
+    assert other != want, "the decision does not read the samples ahead of the origin"
+
+
+@pytest.mark.parametrize("cut", [105, 106, 211, 212])
+def test_disable_keeps_the_acquisitions_and_landings_up_to_the_cut(cut):
+    # The first acq_valid leaves in cycle 50 + 2 + 44 + 10, the first landing pair is presented in 200 + 2 + 10
+    history = [(10, 5, ())]
+    found = [(190, 7, ((400, 3), (3000, 4))), (2090, 9, ())]
+    part = rx.RxResult(events=[("agc_freeze", 50), ("acq_valid", 100), ("acq_valid", 2000)], origins=history + found)
+    kept = enable.taken_origins(part, history, 10, cut)
+    print(f"cut {cut}: {kept}")
+    if cut < 106:
+        assert kept == history
+    elif cut < 212:
+        assert kept == history + [(190, 7, ())]
+    else:
+        assert kept == history + [(190, 7, ((400, 3),))]
+    assert enable.taken_origins(part, history, 10, None) == history + found
