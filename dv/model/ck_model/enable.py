@@ -67,6 +67,8 @@ def leave_cycle(kind, sample, hold):
     The detector's latency counts from the pair on smp_*, which the input stage
     presents two cycles after the antenna ports.
     """
+    if kind == "acq_valid":
+        return receiver.smp_cycle(sample) + derotate.ACQ_LATENCY
     if kind == "fall_valid":
         sample += max(1, hold) - 1
     return receiver.smp_cycle(sample) + DETECT_LATENCY
@@ -127,7 +129,7 @@ def taken_origins(part, history, shift, cut):
         return history + found
     kept = []
     for acc_end, (first, incr, changes) in zip(acquisitions, found):
-        if receiver.smp_cycle(acc_end) + derotate.ACQ_LATENCY + shift > cut:
+        if leave_cycle("acq_valid", acc_end, 0) + shift > cut:
             break
         landed = tuple((start, delta) for start, delta in changes if receiver.smp_cycle(start) + shift <= cut)
         kept.append((first, incr, landed))
