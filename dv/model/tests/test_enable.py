@@ -209,3 +209,22 @@ def test_disable_keeps_the_acquisitions_and_landings_up_to_the_cut(cut):
     else:
         assert kept == history + [(190, 7, ((400, 3),))]
     assert enable.taken_origins(part, history, 10, None) == history + found
+
+
+@pytest.mark.parametrize("offset", [0, 23, 24, 200, 400, 600])
+def test_counted_events_agree_with_the_sequencer(offset):
+    tables = air.make_tables()
+    config = reset_config()
+    samples = np.concatenate([packet(tables, "test/enable/count"), packet(tables, "test/enable/count/next")], axis=1)
+    clean = rx.receive(samples, tables, config)
+    w = (clean.events[0][1] >> 1) + offset
+    result = rx.receive(samples, tables, config, enable=low(w + 1, w + 2))
+    gain = result.gain
+    print(f"offset {offset}: events {result.events}, strobes {result.strobes}, error {gain.error}")
+    assert gain.error is None
+    assert gain.detections == sum(1 for kind, _ in result.events if kind == "agc_freeze")
+    assert gain.false_triggers == sum(1 for kind, _ in result.events if kind == "false_trig")
+    assert gain.sync_failures == sum(1 for kind, _ in result.events if kind == "sync_fail")
+    assert result.strobes == gain.strobes() and result.strobes
+    kinds = [name for _, name in result.strobes]
+    assert kinds == ["agc_freeze", "agc_release"] * (len(kinds) // 2)
