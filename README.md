@@ -197,12 +197,12 @@ from.
 | Alignment overrun: a CP 64 packet at the worst accepted settings, 300 ppm, every slip holding an issue, then a 3-symbol packet | cut before an overwrite, next packet received | cut after 110 early slips with 668 data symbols delivered and the early end on the last beat, `ALIGN_OVERRUN`, counter 6 and the next packet identical to the model | RTL | `make test-top-overrun-full-small` |
 | Random packet sequences with settings committed between packets | every beat, strobe, counter and result register identical to the model | 276 one-antenna seeds (1,031 packets, 673,728 beats) and 17 four-antenna seeds (63 packets, 42,432 beats) identical; seed `long-small-7-3` found a trigger and its false trigger in one pair, now fixed in the sequencer and kept as a named case (`make test-top-random-cases-small`); seeds `long-small-7-4` to `-8` of that run have not run | RTL | `make test-top-random-full-verilator`, part of `make test-top-random-full` |
 | Line and branch coverage and cover points | 90%, 90%, every point hit or waived | 98.1% and 94.9%, 37 tests under Verilator; cover points 67 of 69 hit, 2 waived | RTL | `make ci` (`coverage-rtl` and `coverage-points`) |
-| Synthesis, slow corner, 575 MHz, small build, current RTL | no negative slack | 609,688 cells, 99,694.9 um2; every endpoint meets, worst unit the pilot tracker at +48.7 ps | netlist | `make synth SYNTH_BUILDS=small` |
-| Synthesis, slow corner, 575 MHz, large build, current RTL | no negative slack | 1,823,724 cells, 291,886.1 um2; every endpoint meets, worst unit the equalizer at +38.6 ps | netlist | `make synth SYNTH_BUILDS=large` |
-| Layout of the small build, slow (WC) and fast (BC) corners, current RTL | every net routed, no DRC violation, no negative setup or hold slack | die 450.42 x 450.42 um, 663,878 cells and 22 macros, 105,275 um2, 53%; 0 DRC violations, 0 nets without wires; extracted WC setup +116.5, hold +23.5, recovery +116.5, removal +484.8 ps; BC setup +553.7, hold +10.3, recovery +781.3, removal +209.7 ps | layout | `make pnr` |
+| Synthesis, slow corner, 575 MHz, small build, current RTL | no negative slack | 618,917 cells, 100,527.4 um2; every endpoint meets, worst unit fine timing at +98.6 ps | netlist | `make synth SYNTH_BUILDS=small` |
+| Synthesis, slow corner, 575 MHz, large build, current RTL | no negative slack | 1,825,236 cells, 292,177.9 um2; every endpoint meets, worst unit the FFT at +45.9 ps | netlist | `make synth SYNTH_BUILDS=large` |
+| Layout of the small build, slow (WC) and fast (BC) corners, current RTL, data ports timed against the clock at the block's registers with 350 ps maximum and 50 ps minimum external delay, no drive or load modelled (interface specification, Clock and reset), `rst_n` against the `clk` port | every net routed, no DRC violation, no negative setup or hold slack | die 452.28 x 452.28 um, 671,905 cells and 22 macros, 105,977 um2, 53%; 0 DRC violations, 0 nets without wires; extracted WC setup +44.7, hold +41.3, recovery +44.7, removal +492.9 ps; BC setup +556.9, hold +11.4, recovery +740.9, removal +206.0 ps | layout | `make pnr` |
 | Small build's synthesized and routed netlists proved equal to its RTL, whole, current RTL | both proved | both equivalent, 301 s and 302 s, 22 macros compared at their pins (about 11 GB of memory) | layout | `make equiv-top` |
-| Units of the small build laid out alone, both netlists proved | as for the large build | 14 of 15 units pass (0 DRC, no negative slack, both proofs), lowest BC hold +11.5 ps (estimator); fine timing was not laid out alone (known issues) | layout | `make pnr-units PNR_BUILD=small` |
-| Units of the large build laid out alone on the current RTL, from one `syn/config.mk` and SDC, both netlists of each proved equal to its RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, both proofs | 15 of 15 units pass, each 0 DRC with both proofs equivalent; worst WC hold +20.0 ps (framer), worst BC hold +9.1 ps (estimator); per unit below | layout | `make pnr-units PNR_BUILD=large` |
+| Units of the small build laid out alone, both netlists proved | as for the large build | 14 of 15 units pass (0 DRC, no negative slack, both proofs), lowest BC hold +9.7 ps (detector); the detector, sequencer and derotator were laid out and proved again on the RTL of this release, the other units are unchanged since their runs; fine timing was not laid out alone (known issues) | layout | `make pnr-units PNR_BUILD=small` |
+| Units of the large build laid out alone on the current RTL, from one `syn/config.mk` and SDC, both netlists of each proved equal to its RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, both proofs | 15 of 15 units pass, each 0 DRC with both proofs equivalent; worst WC hold +19.5 ps (detector), worst BC hold +9.1 ps (estimator); per unit below. The detector, sequencer and derotator were laid out and proved again on the RTL of this release, the other twelve units are unchanged since their runs | layout | `make pnr-units PNR_BUILD=large` |
 | Synthesized small netlist, single packet test, current RTL | every beat identical to the model | 576 of 576 beats identical, results and strobes match | netlist | `make gate-test` |
 | Synthesized small netlist started from unknown values, current RTL | every control output known and idle after reset | 0 unknown and 0 active samples through 16 reset cycles and 64 idle cycles | netlist | `make gate-reset` |
 | `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 23.0 minutes and 114.7 minutes of CPU on this 8-core machine while a layout, a gate-level simulation and a proof ran beside it (test-ci 32.2, formal 35.5, coverage-rtl 28.5, mutants 11.8, lint 6.4, elab 0.3); the last run on a quieter machine took 15.1 minutes and 90.7 minutes of CPU before about 5 minutes of CPU of new tests; 777 checks passed, 0 failed, 0 known | CI | `make ci` |
@@ -222,14 +222,14 @@ for all four.
 | input | 2,019 | 34.64 | 736.7 / 31.4 | 1030.7 / 14.7 | 1177.3 / 67.4 | 1268.6 / 44.4 |
 | framer | 3,236 | 115.70 | 374.7 / 20.0 | 836.7 / 14.9 | 1118.6 / 94.8 | 1239.3 / 49.2 |
 | bin_store (16 RAMs) | 19,079 | 200.71 | 813.5 / 32.4 | 970.0 / 11.6 | 1050.7 / 105.9 | 1198.3 / 65.5 |
-| rx_ctrl | 39,630 | 134.46 | 255.4 / 42.1 | 735.5 / 21.6 | 429.5 / 132.7 | 909.2 / 60.3 |
-| derotate | 37,930 | 156.90 | 330.9 / 50.5 | 1011.3 / 12.7 | 805.7 / 180.5 | 1091.7 / 88.7 |
+| rx_ctrl | 39,318 | 134.46 | 183.2 / 33.2 | 701.3 / 18.3 | 685.9 / 116.3 | 1043.1 / 55.3 |
+| derotate | 37,997 | 156.86 | 344.4 / 50.5 | 969.9 / 12.6 | 975.3 / 188.2 | 1180.7 / 93.0 |
 | regs | 64,859 | 195.03 | 230.7 / 43.8 | 629.9 / 17.6 | 371.9 / 169.6 | 879.5 / 80.2 |
 | pilot_track | 61,259 | 206.10 | 260.5 / 30.9 | 852.9 / 13.1 | 960.9 / 191.6 | 1175.3 / 89.2 |
 | fft (2 RAMs) | 80,651 | 235.00 | 304.4 / 39.4 | 986.1 / 12.4 | 830.2 / 236.1 | 1095.1 / 108.6 |
 | equalize | 88,554 | 241.53 | 271.8 / 45.4 | 893.5 / 10.4 | 1043.6 / 205.2 | 1213.7 / 101.0 |
 | chest (8 RAMs) | 309,047 | 453.51 | 197.0 / 29.7 | 645.0 / 9.1 | 554.4 / 290.9 | 974.7 / 135.4 |
-| detect | 302,741 | 474.48 | 225.6 / 20.7 | 703.8 / 12.4 | 225.6 / 352.7 | 826.5 / 169.2 |
+| detect | 302,160 | 473.39 | 273.0 / 19.5 | 584.1 / 11.6 | 285.4 / 359.4 | 847.3 / 172.5 |
 | timing | 771,934 | 739.34 | 224.3 / 27.0 | 608.1 / 12.7 | 334.4 / 551.6 | 885.1 / 235.6 |
 
 ## Known issues
