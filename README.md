@@ -272,6 +272,22 @@ also in `dv/known_failures.txt`.
 - A trigger late in the short section ends in a sync failure with reason
   `LATE` (`make test-top-late-trigger-small`), so such a packet is lost
   instead of received with its first LS1 samples on the previous increment.
+- After a disable the receiver drains for 1,024 cycles whatever `ENABLE`
+  holds, so a packet whose short section passes within that time after a
+  disable is not received (doc/interface.rst, Enable; `make
+  test-top-enable-small`).
+- The reference model of a packet whose windows a later packet's decision
+  holds updates that packet's corrections only after the later search has
+  read its samples, and `rx.acquire` fails on an acquisition in the last
+  pairs of a capture, so the top-level tests end every capture with a zero
+  tail. No test has met either case with real packets.
+- The derotator would step the increment for one pair and then return to
+  the old one if an acquisition's `acq_valid` came in the same cycle as a
+  correction's landing, where the model keeps the new increment. The
+  detector's re-arm rule makes the case unreachable by reasoning; no test
+  reaches it.
+- The model carries the derotator's acquisitions across a disable, and its
+  resume case (`make test-model`) has not been run through the receiver.
 - An NCO correction or a slip lands six windows after the window it was
   measured on. A packet with five or fewer data symbols therefore gets no
   long-pair frequency correction, and the tracker's corrections start later
