@@ -8,12 +8,13 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import top_packets as tp
 from top_checks import BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, collect_beats, configure, model_tables
-from top_env import NUM_ANT, REGS, Runner, check_assertions, start
+from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, start
 
 try:
     from ck_model import enable as enabling
+    from ck_model import timing
 except ImportError:
-    enabling = None
+    enabling = timing = None
 
 SHORT = 64
 SHORT_SECTION = 16 * SHORT
@@ -36,6 +37,8 @@ def require_model():
     tp.require_model()
     if enabling is None or not hasattr(enabling, "receive"):
         raise AssertionError("cannot compute expected values: ck_model.enable not importable")
+    if timing is None or not hasattr(timing, "fine_timing"):
+        raise AssertionError("cannot compute expected values: ck_model.timing not importable")
 
 
 def short_burst(tables, seed):
@@ -266,6 +269,86 @@ async def reenable_aborted_symbol(dut):
     assert issued == ["ls1", "ls2", "data"] and not arrived, (
         f"aborted symbol: the model issued {issued} and {len(arrived)} beats arrived before the disable")
     await run_case(dut, tables, config, samples, writes, "re-enable with an aborted symbol", 1)
+
+
+def offset_packet(tables, seed, lead=LEAD):
+    """A four-symbol packet at 30 dB and a 1 MHz carrier offset, the same on every antenna."""
+    sent = tp.air.transmit(tables, 4, lead=lead, tail=600, seed=seed)
+    row = tp.channel.receive(sent, profile="awgn", snr_db=30.0, offset_hz=1e6, seed=seed).samples[0]
+    return np.array([row[:len(row) // 2 * 2]] * NUM_ANT)
+
+
+def decision_words(decision):
+    return {REGS.REG_RES_THETA1: int(decision.theta1) % tp.SIDX_MOD,
+            REGS.REG_RES_THETA2: int(decision.theta2) % tp.SIDX_MOD,
+            REGS.REG_RES_ESTIMATE: int(decision.estimate) % tp.SIDX_MOD,
+            REGS.REG_RES_FAIL: int(decision.reason)}
+
+
+def phase_zero_decision(samples, tables, config, expected, low_pairs, what):
+    """The second packet's decision with the samples ahead of its origin left unturned, from the model.
+
+    Fails unless the search starts ahead of the origin, so that the case
+    depends on the rotation carried across the disable.
+    """
+    later = expected.packets[1]
+    hold = config.detect.plateau_hold
+
+    # Place the origin and the search among the pairs taken, which leave out those with ENABLE low
+    skipped = 2 * len(low_pairs)
+    kept = np.delete(samples, [2 * pair + n for pair in low_pairs for n in (0, 1)], axis=1)
+    active = np.array([(config.ant_mask >> antenna) & 1 for antenna in range(NUM_ANT)])[:, None]
+    acquisitions = [sample for kind, sample in expected.events if kind == "acq_valid"]
+    assert len(acquisitions) == 2, f"{what}: the model's acquisitions {acquisitions}"
+    origin = tp.rx.acquisition_origin(acquisitions[1] - skipped)
+    fall = later.fall - skipped
+    theta_s = fall + config.timing.search_offset
+    assert theta_s < 2 * origin, f"{what}: the search starts at sample {theta_s}, not ahead of origin {2 * origin}"
+
+    alone, _ = tp.rx.derotate.derotate(kept * active, 2 * origin, later.incr)
+    late = tp.rx.opening_late(fall, hold, theta_s)
+    other = timing.fine_timing(alone, tables.long_coef, fall, config.timing, late=late, origin=origin)
+    return other, theta_s, 2 * origin
+
+
+@cocotb.test()
+async def reenable_search_before_origin(dut):
+    """A packet at a 1 MHz offset, then ENABLE cleared and set two cycles later, the search resuming 240 pairs into
+    the next packet's short section: the decision reads samples ahead of its origin, turned by the earlier rotation."""
+    what = "resume with the search ahead of the origin"
+    tables = model_tables()
+    config = tp.reset_config(4)
+    first = offset_packet(tables, "test/enable/history/first")
+    second = offset_packet(tables, "test/enable/history/second", lead=0)
+    w = 3000
+    resume = w + DRAIN
+    samples = np.concatenate([first, zeros(resume - 240 - first.shape[1] // 2), second], axis=1)
+    writes = [(w, 0), (w + 2, REGS.CTRL_ENABLE)]
+
+    # Check that the case depends on the rotation kept across the disable
+    expected = model(samples, tables, config, writes)
+    assert len(expected.packets) == 2, f"{what}: the model's packets {[p.trigger for p in expected.packets]}"
+    earlier, later = expected.packets
+    assert earlier.decision.ok and earlier.rearm < w and earlier.incr != 0, (
+        f"{what}: first packet decision {earlier.decision}, re-arm {earlier.rearm}, increment {earlier.incr}")
+    assert later.trigger >= 2 * resume, f"{what}: second trigger at sample {later.trigger}, resume pair {resume}"
+    other, theta_s, origin = phase_zero_decision(samples, tables, config, expected, [w + 1, w + 2], what)
+    want = decision_words(later.decision)
+    dut._log.info(f"{what}: search from sample {theta_s}, origin at sample {origin}, decision {later.decision}, "
+                  f"with phase zero ahead of the origin {other}")
+    assert decision_words(other) != want, f"{what}: phase zero ahead of the origin gives the same registers"
+
+    await run_case(dut, tables, config, samples, writes, what, 1, results=False)
+
+    # Compare the second decision's result registers with the model
+    apb = Apb(dut)
+    wrong = []
+    for address, value in want.items():
+        reading = await apb.read_ok(address)
+        if reading != value:
+            wrong.append(f"{address:#05x} reads {reading:#x}, model {value:#x}")
+    assert not wrong, f"{what}: decision results differ: " + "; ".join(wrong)
+    dut._log.info(f"{what}: theta1, theta2, estimate and reason as the model")
 
 
 def offsets(ci, full):
