@@ -200,7 +200,7 @@ from.
 | Synthesis, slow corner, 575 MHz, small build, current RTL | no negative slack | 618,917 cells, 100,527.4 um2; every endpoint meets, worst unit fine timing at +98.6 ps | netlist | `make synth SYNTH_BUILDS=small` |
 | Synthesis, slow corner, 575 MHz, large build, current RTL | no negative slack | 1,825,236 cells, 292,177.9 um2; every endpoint meets, worst unit the FFT at +45.9 ps | netlist | `make synth SYNTH_BUILDS=large` |
 | Layout of the small build, slow (WC) and fast (BC) corners, current RTL, data ports timed against the clock at the block's registers with 350 ps maximum and 50 ps minimum external delay, no drive or load modelled (interface specification, Clock and reset), `rst_n` against the `clk` port | every net routed, no DRC violation, no negative setup or hold slack | die 452.28 x 452.28 um, 671,905 cells and 22 macros, 105,977 um2, 53%; 0 DRC violations, 0 nets without wires; extracted WC setup +44.7, hold +41.3, recovery +44.7, removal +492.9 ps; BC setup +556.9, hold +11.4, recovery +740.9, removal +206.0 ps | layout | `make pnr` |
-| Small build's synthesized and routed netlists proved equal to its RTL, whole, current RTL | both proved | both equivalent, 301 s and 302 s, 22 macros compared at their pins (about 11 GB of memory) | layout | `make equiv-top` |
+| Small build's synthesized and routed netlists proved equal to its RTL, whole, current RTL | both proved | both equivalent, 218 s and 234 s, 22 macros compared at their pins | layout | `make equiv-top` |
 | Units of the small build laid out alone, both netlists proved | as for the large build | 14 of 15 units pass (0 DRC, no negative slack, both proofs), lowest BC hold +9.7 ps (detector); the detector, sequencer and derotator were laid out and proved again on the RTL of this release, the other units are unchanged since their runs; fine timing was not laid out alone (known issues) | layout | `make pnr-units PNR_BUILD=small` |
 | Units of the large build laid out alone on the current RTL, from one `syn/config.mk` and SDC, both netlists of each proved equal to its RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, both proofs | 15 of 15 units pass, each 0 DRC with both proofs equivalent; worst WC hold +19.5 ps (detector), worst BC hold +9.1 ps (estimator); per unit below. The detector, sequencer and derotator were laid out and proved again on the RTL of this release, the other twelve units are unchanged since their runs | layout | `make pnr-units PNR_BUILD=large` |
 | Synthesized small netlist, single packet test, current RTL | every beat identical to the model | 576 of 576 beats identical, results and strobes match | netlist | `make gate-test` |
@@ -286,8 +286,6 @@ also in `dv/known_failures.txt`.
   correction's landing, where the model keeps the new increment. The
   detector's re-arm rule makes the case unreachable by reasoning; no test
   reaches it.
-- The model carries the derotator's acquisitions across a disable, and its
-  resume case (`make test-model`) has not been run through the receiver.
 - An NCO correction or a slip lands six windows after the window it was
   measured on. A packet with five or fewer data symbols therefore gets no
   long-pair frequency correction, and the tracker's corrections start later
