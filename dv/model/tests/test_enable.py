@@ -4,6 +4,7 @@ import numpy as np
 import pytest
 
 from ck_model import air, channel, enable, measure, rx, timing
+from test_rx import phase_by_sample
 
 LEAD = 300
 
@@ -130,22 +131,6 @@ def test_no_disable_changes_nothing():
     high = rx.receive(samples, tables, config, enable=[True] * 20000)
     assert [beat for _, beat in plain.stream] == [beat for _, beat in high.stream]
     assert plain.events == high.events
-
-
-def phase_by_sample(count, origins):
-    """Phase of every sample by phi(n) = phi(n-1) + inc(n), restarting at phi(2o) = acq_incr at each origin."""
-    starts = {first: (incr, dict(changes)) for first, incr, changes in origins}
-    phase = np.zeros(count, np.int64)
-    phi = inc = 0
-    steps = {}
-    for n in range(count):
-        if n in starts:
-            inc, steps = starts[n]
-            phi = 0
-        inc = (inc - steps.get(n, 0)) % (1 << 32)
-        phi = (phi + inc) % (1 << 32)
-        phase[n] = phi
-    return phase
 
 
 def test_resume_turns_the_samples_ahead_of_the_origin_with_the_rotation_before_the_disable():
