@@ -201,7 +201,7 @@ from.
 | Synthesis, slow corner, 575 MHz, large build, current RTL | no negative slack | 1,825,236 cells, 292,177.9 um2; every endpoint meets, worst unit the FFT at +45.9 ps | netlist | `make synth SYNTH_BUILDS=large` |
 | Layout of the small build, slow (WC) and fast (BC) corners, current RTL, data ports timed against the clock at the block's registers with 350 ps maximum and 50 ps minimum external delay, no drive or load modelled (interface specification, Clock and reset), `rst_n` against the `clk` port | every net routed, no DRC violation, no negative setup or hold slack | die 452.28 x 452.28 um, 671,905 cells and 22 macros, 105,977 um2, 53%; 0 DRC violations, 0 nets without wires; extracted WC setup +44.7, hold +41.3, recovery +44.7, removal +492.9 ps; BC setup +556.9, hold +11.4, recovery +740.9, removal +206.0 ps | layout | `make pnr` |
 | Small build's synthesized and routed netlists proved equal to its RTL, whole, current RTL | both proved | both equivalent, 218 s and 234 s, 22 macros compared at their pins | layout | `make equiv-top` |
-| Units of the small build laid out alone, both netlists proved | as for the large build | 14 of 15 units pass (0 DRC, no negative slack, both proofs), lowest BC hold +9.7 ps (detector); the detector, sequencer and derotator were laid out and proved again on the RTL of this release, the other units are unchanged since their runs; fine timing was not laid out alone (known issues) | layout | `make pnr-units PNR_BUILD=small` |
+| Units of the small build laid out alone, both netlists proved | as for the large build | 15 of 15 units pass (0 DRC, no negative slack, both proofs), lowest BC hold +9.7 ps (detector); the detector, sequencer, derotator and fine timing (225,600 cells, WC setup +264.5, BC hold +13.2 ps, proofs 447 s and 381 s) were laid out and proved on the RTL of this release, the other units are unchanged since their runs | layout | `make pnr-units PNR_BUILD=small` |
 | Units of the large build laid out alone on the current RTL, from one `syn/config.mk` and SDC, both netlists of each proved equal to its RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, both proofs | 15 of 15 units pass, each 0 DRC with both proofs equivalent; worst WC hold +19.5 ps (detector), worst BC hold +9.1 ps (estimator); per unit below. The detector, sequencer and derotator were laid out and proved again on the RTL of this release, the other twelve units are unchanged since their runs | layout | `make pnr-units PNR_BUILD=large` |
 | Synthesized small netlist, single packet test, current RTL | every beat identical to the model | 576 of 576 beats identical, results and strobes match | netlist | `make gate-test` |
 | Synthesized small netlist started from unknown values, current RTL | every control output known and idle after reset | 0 unknown and 0 active samples through 16 reset cycles and 64 idle cycles | netlist | `make gate-reset` |
@@ -319,13 +319,7 @@ also in `dv/known_failures.txt`.
   alignment buffer, `make pnr`), and each layout figure comes from one run.
   A larger hold repair margin would widen it, but every unit layout would
   have to be rerun with it.
-- The small build's fine-timing unit was not laid out alone, because the
-  disk filled during its run and there was no time to repeat it
-  (`make pnr-units PNR_BUILD=small`). It is inside the whole small build's
-  layout and both whole-build proofs. The small units laid out alone before
-  the last sequencer fix keep those figures; only the sequencer changed and
-  was laid out again.
-- A whole-build proof needs about 12 GB of memory; two earlier tries on a
+- A whole-build proof needs about 12 GB of memory; two tries on a
   loaded machine were stopped by the kernel's memory limit and gave no
   answer.
 - The top-level glue between the units of the large build is not laid out.
