@@ -314,11 +314,9 @@ also in `dv/known_failures.txt`.
   steps keep both cores busy, an estimate and not a measurement. That CPU
   figure is close to the 120-minute budget; on the quieter machine of the
   run before it was 91 minutes.
-- The small build's fast-corner hold margin is +10.3 ps (+6.4 ps in the
-  run before the last sequencer fix, at a RAM write-data pin of the
-  alignment buffer, `make pnr`), and each layout figure comes from one run.
-  A larger hold repair margin would widen it, but every unit layout would
-  have to be rerun with it.
+- The small build's fast-corner hold margin is +11.4 ps (`make pnr`), and
+  each layout figure comes from one run. A larger hold repair margin would
+  widen it, but every unit layout would have to be rerun with it.
 - A whole-build proof needs about 12 GB of memory; two tries on a
   loaded machine were stopped by the kernel's memory limit and gave no
   answer.
