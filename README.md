@@ -166,12 +166,9 @@ packages of `dv/requirements.txt`.
 One antenna and the register reset settings unless noted. "Model" figures
 come from the bit-exact reference model (`dv/model`), "RTL" figures from the
 whole receiver simulated through its ports, where every decision, result
-register and output beat was also compared with the model. Every model
-figure and the RTL timing figure were measured on the current design. The
-RTL frequency and sampling figures were measured before the input stage
-switched the antenna mask by pair index, which changes nothing while the
-mask stays the same. The netlist and layout figures say which RTL they come
-from.
+register and output beat was also compared with the model. Every figure
+below was measured on the RTL and model of this release, except where a row
+names an earlier RTL.
 
 | Figure | Target | Measured | Source | Measured by |
 | --- | --- | --- | --- | --- |
@@ -196,7 +193,7 @@ from.
 | Symbol buffer stall without a drop, CP 64 and CP 128 | doc/interface.rst | 374 and 438 cycles from any start, one more drops | RTL, both builds | `make test-top-stall-small` and the `-large` stall targets |
 | Alignment overrun: a CP 64 packet at the worst accepted settings, 300 ppm, every slip holding an issue, then a 3-symbol packet | cut before an overwrite, next packet received | cut after 110 early slips with 668 data symbols delivered and the early end on the last beat, `ALIGN_OVERRUN`, counter 6 and the next packet identical to the model | RTL | `make test-top-overrun-full-small` |
 | Random packet sequences with settings committed between packets | every beat, strobe, counter and result register identical to the model | 276 one-antenna seeds (1,031 packets, 673,728 beats) and 17 four-antenna seeds (63 packets, 42,432 beats) identical; seed `long-small-7-3` found a trigger and its false trigger in one pair, now fixed in the sequencer and kept as a named case (`make test-top-random-cases-small`); seeds `long-small-7-4` to `-8` of that run have not run | RTL | `make test-top-random-full-verilator`, part of `make test-top-random-full` |
-| Line and branch coverage and cover points | 90%, 90%, every point hit or waived | 98.1% and 94.9%, 37 tests under Verilator; cover points 67 of 69 hit, 2 waived | RTL | `make ci` (`coverage-rtl` and `coverage-points`) |
+| Line and branch coverage and cover points | 90%, 90%, every point hit or waived | 98.1% and 94.8%, 40 tests under Verilator; cover points 73 of 75 hit, 2 waived | RTL | `make ci` (`coverage-rtl` and `coverage-points`) |
 | Synthesis, slow corner, 575 MHz, small build, current RTL | no negative slack | 618,917 cells, 100,527.4 um2; every endpoint meets, worst unit fine timing at +98.6 ps | netlist | `make synth SYNTH_BUILDS=small` |
 | Synthesis, slow corner, 575 MHz, large build, current RTL | no negative slack | 1,825,236 cells, 292,177.9 um2; every endpoint meets, worst unit the FFT at +45.9 ps | netlist | `make synth SYNTH_BUILDS=large` |
 | Layout of the small build, slow (WC) and fast (BC) corners, current RTL, data ports timed against the clock at the block's registers with 350 ps maximum and 50 ps minimum external delay, no drive or load modelled (interface specification, Clock and reset), `rst_n` against the `clk` port | every net routed, no DRC violation, no negative setup or hold slack | die 452.28 x 452.28 um, 671,905 cells and 22 macros, 105,977 um2, 53%; 0 DRC violations, 0 nets without wires; extracted WC setup +44.7, hold +41.3, recovery +44.7, removal +492.9 ps; BC setup +556.9, hold +11.4, recovery +740.9, removal +206.0 ps | layout | `make pnr` |
@@ -205,7 +202,7 @@ from.
 | Units of the large build laid out alone on the current RTL, from one `syn/config.mk` and SDC, both netlists of each proved equal to its RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, both proofs | 15 of 15 units pass, each 0 DRC with both proofs equivalent; worst WC hold +19.5 ps (detector), worst BC hold +9.1 ps (estimator); per unit below. The detector, sequencer and derotator were laid out and proved again on the RTL of this release, the other twelve units are unchanged since their runs | layout | `make pnr-units PNR_BUILD=large` |
 | Synthesized small netlist, single packet test, current RTL | every beat identical to the model | 576 of 576 beats identical, results and strobes match | netlist | `make gate-test` |
 | Synthesized small netlist started from unknown values, current RTL | every control output known and idle after reset | 0 unknown and 0 active samples through 16 reset cycles and 64 idle cycles | netlist | `make gate-reset` |
-| `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 23.0 minutes and 114.7 minutes of CPU on this 8-core machine while a layout, a gate-level simulation and a proof ran beside it (test-ci 32.2, formal 35.5, coverage-rtl 28.5, mutants 11.8, lint 6.4, elab 0.3); the last run on a quieter machine took 15.1 minutes and 90.7 minutes of CPU before about 5 minutes of CPU of new tests; 777 checks passed, 0 failed, 0 known | CI | `make ci` |
+| `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 16.1 minutes and 101.3 minutes of CPU on this 8-core machine while the model's and the receiver's target measurements ran beside it (test-ci 28.3, coverage-rtl 27.1, formal 26.3, mutants 14.1, lint 5.2, elab 0.3); 892 checks passed, 0 failed, 0 known | CI | `make ci` |
 
 Units of the large build laid out alone (`make equiv-<unit> PNR_BUILD=large`,
 run through `make pnr-units PNR_BUILD=large`). Slack in ps as the layout
@@ -309,11 +306,11 @@ also in `dv/known_failures.txt`.
   disable, reset, stall, gap and slip tests run in `make
   test-top-large-repeats` outside CI, and the four-antenna top does not run
   under Verilator because its model takes over 2,000 s of CPU to build.
-- `make ci` has not been run on a 2-core machine. Its 115 minutes of CPU,
+- `make ci` has not been run on a 2-core machine. Its 101 minutes of CPU,
   measured on a loaded 8-core machine, suggest about an hour there if the
-  steps keep both cores busy, an estimate and not a measurement. That CPU
-  figure is close to the 120-minute budget; on the quieter machine of the
-  run before it was 91 minutes.
+  steps keep both cores busy, an estimate and not a measurement. The CPU
+  figure is within 20 minutes of the 120-minute budget, and a run of the
+  same tree with one failing test beside fewer other jobs took 81 minutes.
 - The small build's fast-corner hold margin is +11.4 ps (`make pnr`), and
   each layout figure comes from one run. A larger hold repair margin would
   widen it, but every unit layout would have to be rerun with it.
