@@ -309,8 +309,8 @@ also in `dv/known_failures.txt`.
 - `make ci` has not been run on a 2-core machine. Its 101 minutes of CPU,
   measured on a loaded 8-core machine, suggest about an hour there if the
   steps keep both cores busy, an estimate and not a measurement. The CPU
-  figure is within 20 minutes of the 120-minute budget, and a run of the
-  same tree with one failing test beside fewer other jobs took 81 minutes.
+  figure is within 20 minutes of the 120-minute budget. An earlier run of
+  this change, before its last tests were added, took 81 minutes.
 - The small build's fast-corner hold margin is +11.4 ps (`make pnr`), and
   each layout figure comes from one run. A larger hold repair margin would
   widen it, but every unit layout would have to be rerun with it.
