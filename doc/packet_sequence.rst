@@ -207,32 +207,22 @@ Enable cleared
 
 Clearing enable stops the receiver at once. Take ``w`` as the cycle of the
 access phase of the write that clears ENABLE. The sequencer sees enable low
-from cycle ``w + 1``, goes to idle, and strobes ``seq_abort`` to fine timing
-and the framer in ``w + 2``. If a packet holds the gain frozen, the release
+from cycle ``w + 1``, goes to idle, and strobes ``seq_abort`` to fine timing,
+the framer and the derotator in ``w + 2``. If a packet holds the gain frozen, the release
 comes in ``w + 2``, or in ``w + 1`` with a false trigger in that cycle. A
 trigger in ``w + 1`` is frozen and released one cycle later, and it is not
 counted. The framer issues no further window. A window that it has already
 started completes its 256 cycles, so the FFT never sees a partial window.
 
-The units below the framer still finish the windows that were issued. To keep
-any of that work from reaching a later packet, the receiver drains for 1,024
-cycles, from ``w + 1`` to ``w + 1024``, whatever you write to ENABLE in that
-time. During the drain:
-
-* the sequencer stays idle, so the detector searches nothing,
-* no beat enters the symbol buffer, and committed beats already in it are
-  still delivered,
-* FFT_OVF, the block exponent, the residual frequency and the smoothing set
-  take no event of those units.
-
-STATE reads idle during the drain, and CTRL.ENABLE reads what you wrote. If
-you set enable again with a write in cycle ``w'``, the sequencer leaves idle
-in cycle ``max(w' + 2, w + 1026)`` and starts in search with the committed
-settings. The detector searches from the pair presented in that cycle, so a
-packet that arrives during the drain can be missed. Beats enter the symbol
-buffer again from cycle ``max(w' + 1, w + 1025)``. Every write that clears
-ENABLE while it is set starts a new drain, also during a drain. There is no
-drain after reset.
+The units below the framer still finish the windows that were issued, so
+the receiver drains for 1,024 cycles, from ``w + 1`` to ``w + 1024``,
+whatever you write to ENABLE in that time. The interface specification,
+section Enable, lists what the drain holds back. The sequencer stays idle
+during the drain and STATE reads idle. If you set enable again with a write
+in cycle ``w'``, the sequencer leaves idle in cycle ``max(w' + 2, w + 1026)``
+and starts in search with the committed settings. The pair that reaches the
+detector in that cycle is the first one searched, so a packet that arrives
+during the drain can be missed.
 
 Reset
 -----

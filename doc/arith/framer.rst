@@ -312,12 +312,15 @@ Cut packets below the framer
 
 Drain after a disable
    The top level counts ``DRAIN_CYCLES`` cycles from the first cycle in which
-   ENABLE is low after it was high. The packet sequence document gives the
-   length and the cycles. While the drain lasts, the sequencer's ``enable``
-   input is held low, the symbol buffer's ``enable`` input is held low, the
-   equalizer's beats are hidden from ``ck_cut_end``, and the status events of
-   FFT_OVF, the block exponent, the residual frequency and the smoothing set
-   are dropped. Each such fall of ENABLE restarts the count.
+   ENABLE is low after it was high. The interface specification, section
+   Enable, gives the length and the cycles. While the drain lasts, the
+   sequencer's ``enable`` input is held low, the symbol buffer's ``enable``
+   input is held low, the equalizer's beats are hidden from ``ck_cut_end``,
+   and the status events of FFT_OVF, the block exponent, the residual
+   frequency and the smoothing set are dropped. The derotator drops its
+   pending correction and slip at ``seq_abort``, so no later correction or
+   slip of the aborted packets is accepted. Each such fall of ENABLE restarts
+   the count.
 
    The framer issues its last window in ``w + 1`` at the latest, and the
    window's first pair reaches the FFT four cycles later. The FFT's outputs
