@@ -389,14 +389,26 @@ def run(args):
     return failed == 0
 
 
+def model_lock(args, mode):
+    # Hold the model while building or running it
+    # Runs started side by side rebuild the same model, and a relink under a running test fails its start.
+    directory = model_dir(args)
+    directory.mkdir(parents=True, exist_ok=True)
+    handle = open(directory.parent / f"{directory.name}.lock", "w")
+    fcntl.flock(handle, mode)
+    return handle
+
+
 def main():
     args = parse_args()
     os.chdir(ROOT)
     ok = True
     if args.stage in ("all", "build"):
-        ok = build(args)
+        with model_lock(args, fcntl.LOCK_EX):
+            ok = build(args)
     if ok and args.stage in ("all", "run"):
-        ok = run(args)
+        with model_lock(args, fcntl.LOCK_SH):
+            ok = run(args)
     sys.exit(0 if ok else 1)
 
 
