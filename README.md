@@ -192,7 +192,7 @@ names an earlier RTL.
 | FFT error against NumPy, -12 dBFS symbols, schedule 0x155 | within the schedule's bound | 1.7 LSB against 16.2 | RTL | `make test-fft` |
 | Symbol buffer stall without a drop, CP 64 and CP 128 | doc/interface.rst | 374 and 438 cycles from any start, one more drops | RTL, both builds | `make test-top-stall-small` and the `-large` stall targets |
 | Alignment overrun: a CP 64 packet at the worst accepted settings, 300 ppm, every slip holding an issue, then a 3-symbol packet | cut before an overwrite, next packet received | cut after 110 early slips with 668 data symbols delivered and the early end on the last beat, `ALIGN_OVERRUN`, counter 6 and the next packet identical to the model | RTL | `make test-top-overrun-full-small` |
-| Random packet sequences with settings committed between packets | every beat, strobe, counter and result register identical to the model | 276 one-antenna seeds (1,031 packets, 673,728 beats) and 17 four-antenna seeds (63 packets, 42,432 beats) identical; seed `long-small-7-3` found a trigger and its false trigger in one pair, now fixed in the sequencer and kept as a named case (`make test-top-random-cases-small`); seeds `long-small-7-4` to `-8` of that run have not run | RTL | `make test-top-random-full-verilator`, part of `make test-top-random-full` |
+| Random packet sequences with settings committed between packets | every beat, strobe, counter and result register identical to the model | on the RTL of this release, 40 one-antenna seeds (139 decided packets, 82,176 beats) under Verilator and 8 four-antenna seeds (28 decided packets, 14,592 beats) in the simulator identical; on the RTL before it, 276 one-antenna and 17 four-antenna seeds identical, and seed `long-small-7-3` found a trigger and its false trigger in one pair, fixed in the sequencer and kept as a named case (`make test-top-random-cases-small`) | RTL | `make test-top-random-full-verilator`, `make test-top-random-full-large-1` and `-2`, part of `make test-top-random-full` |
 | Line and branch coverage and cover points | 90%, 90%, every point hit or waived | 98.1% and 94.8%, 40 tests under Verilator; cover points 73 of 75 hit, 2 waived | RTL | `make ci` (`coverage-rtl` and `coverage-points`) |
 | Synthesis, slow corner, 575 MHz, small build, current RTL | no negative slack | 618,917 cells, 100,527.4 um2; every endpoint meets, worst unit fine timing at +98.6 ps | netlist | `make synth SYNTH_BUILDS=small` |
 | Synthesis, slow corner, 575 MHz, large build, current RTL | no negative slack | 1,825,236 cells, 292,177.9 um2; every endpoint meets, worst unit the FFT at +45.9 ps | netlist | `make synth SYNTH_BUILDS=large` |
