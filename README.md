@@ -202,7 +202,7 @@ names an earlier RTL.
 | Units of the large build laid out alone on the current RTL, from one `syn/config.mk` and SDC, both netlists of each proved equal to its RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, both proofs | 15 of 15 units pass, each 0 DRC with both proofs equivalent; worst WC hold +19.5 ps (detector), worst BC hold +9.1 ps (estimator); per unit below. The detector, sequencer and derotator were laid out and proved again on the RTL of this release, the other twelve units are unchanged since their runs | layout | `make pnr-units PNR_BUILD=large` |
 | Synthesized small netlist, single packet test, current RTL | every beat identical to the model | 576 of 576 beats identical, results and strobes match | netlist | `make gate-test` |
 | Synthesized small netlist started from unknown values, current RTL | every control output known and idle after reset | 0 unknown and 0 active samples through 16 reset cycles and 64 idle cycles | netlist | `make gate-reset` |
-| `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 16.1 minutes and 101.3 minutes of CPU on this 8-core machine while the model's and the receiver's target measurements ran beside it (test-ci 28.3, coverage-rtl 27.1, formal 26.3, mutants 14.1, lint 5.2, elab 0.3); 892 checks passed, 0 failed, 0 known | CI | `make ci` |
+| `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 11.4 minutes and 84.9 minutes of CPU on this 8-core machine with nothing else running (test-ci 25.6, coverage-rtl 22.9, formal 18.5, mutants 13.1, lint 4.6, elab 0.2); 892 checks passed, 0 failed, 0 known. A run with the target measurements beside it took 16.1 minutes and 101.3 minutes of CPU | CI | `make ci` |
 
 Units of the large build laid out alone (`make equiv-<unit> PNR_BUILD=large`,
 run through `make pnr-units PNR_BUILD=large`). Slack in ps as the layout
@@ -306,11 +306,11 @@ also in `dv/known_failures.txt`.
   disable, reset, stall, gap and slip tests run in `make
   test-top-large-repeats` outside CI, and the four-antenna top does not run
   under Verilator because its model takes over 2,000 s of CPU to build.
-- `make ci` has not been run on a 2-core machine. Its 101 minutes of CPU,
-  measured on a loaded 8-core machine, suggest about an hour there if the
-  steps keep both cores busy, an estimate and not a measurement. The CPU
-  figure is within 20 minutes of the 120-minute budget. An earlier run of
-  this change, before its last tests were added, took 81 minutes.
+- `make ci` has not been run on a 2-core machine. Its 85 minutes of CPU on
+  a quiet 8-core machine suggest about 45 minutes there if the steps keep
+  both cores busy, an estimate and not a measurement. On a loaded machine
+  the same run took 101 minutes of CPU, within 20 minutes of the 120-minute
+  budget.
 - The small build's fast-corner hold margin is +11.4 ps (`make pnr`), and
   each layout figure comes from one run. A larger hold repair margin would
   widen it, but every unit layout would have to be rerun with it.
