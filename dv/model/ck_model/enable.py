@@ -8,7 +8,7 @@ from . import derotate
 from . import rx as receiver
 from . import strobes as sequencer
 
-DETECT_LATENCY = 22
+DETECT_LATENCY = sequencer.EVENT_LATENCY
 DRAIN_CYCLES = 1024
 LOOKAHEAD_PAIRS = 4096
 
@@ -69,9 +69,7 @@ def leave_cycle(kind, sample, hold):
     """
     if kind == "acq_valid":
         return receiver.smp_cycle(sample) + derotate.ACQ_LATENCY
-    if kind == "fall_valid":
-        sample += max(1, hold) - 1
-    return receiver.smp_cycle(sample) + DETECT_LATENCY
+    return sequencer.event_cycle(kind, sample, hold, receiver.smp_cycle)
 
 
 def stretch_gain(events, packets, configs, cut=None):

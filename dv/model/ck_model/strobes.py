@@ -80,6 +80,16 @@ class GainTrace:
                       + [(cycle, "agc_release") for cycle in self.releases])
 
 
+def event_cycle(kind, sample, hold, smp_cycle):
+    """Cycle in which the detector's trigger, false trigger or plateau fall of a sample reaches the sequencer.
+
+    A plateau fall is placed at the sample that completes its run of hold samples.
+    """
+    if kind == "fall_valid":
+        sample += max(1, hold) - 1
+    return smp_cycle(sample) + EVENT_LATENCY
+
+
 def _inputs(result, configs, smp_cycle):
     """Detector and sequencer inputs of the receiver's result, by cycle."""
     cycles = {}
@@ -93,15 +103,13 @@ def _inputs(result, configs, smp_cycle):
     falls = 0
     for kind, sample in result.events:
         if kind in ("agc_freeze", "false_trig"):
-            cycle = smp_cycle(sample) + EVENT_LATENCY
+            cycle = event_cycle(kind, sample, 1, smp_cycle)
             mark(cycle, kind)
             if kind == "agc_freeze":
                 mark(cycle, "trigger_first", sample % 2 == 0)
-
-        # Place the plateau fall at the sample that completes it
         elif kind == "fall_valid":
-            hold = max(1, configs[min(falls, len(configs) - 1)].detect.plateau_hold)
-            mark(smp_cycle(sample + hold - 1) + EVENT_LATENCY, kind)
+            hold = configs[min(falls, len(configs) - 1)].detect.plateau_hold
+            mark(event_cycle(kind, sample, hold, smp_cycle), kind)
             falls += 1
 
     ends = [sample for kind, sample in result.events if kind == "pkt_end"]
