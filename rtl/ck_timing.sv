@@ -142,7 +142,10 @@ module ck_timing
   logic                                                               fall_seen;
   logic          [             PIDX_W-1:0]                            fall_pair;
   logic          [             PIDX_W-1:0]                            open_gap;
+  logic                                                               open_late;
   logic                                                               late_pair;
+  logic                                                               opened_late;
+  logic                                                               derived_need_arm;
   logic          [             PIDX_W-1:0]                            origin_gap;
   logic                                                               late_origin;
 
@@ -184,12 +187,18 @@ module ck_timing
         fall_pair <= lag_pidx[FALL_LAG-1];
       end
       if (fall_seen) begin
-        late_pair <= !open_gap[PIDX_W-1] && open_gap != '0;
+        late_pair <= open_late;
       end
     end
   end
 
   assign open_gap = fall_pair - (search_first[SIDX_W-1:1] + CORR_SPAN);
+  assign open_late = !open_gap[PIDX_W-1] && open_gap != '0;
+
+  // Expect the derived windows ahead of the stream while a search that opened in time runs
+  // A late opening can find them passed already, and its decision then reports LATE.
+  assign opened_late = fall_seen ? open_late : late_pair;
+  assign derived_need_arm = searching && !opened_late;
 
   // Register the coefficients once for every antenna
   always_ff @(posedge clk) begin
@@ -338,7 +347,7 @@ module ck_timing
       .clk         (clk),
       .rst_n       (rst_n),
       .arm         (searching && ls1_energy_done),
-      .need_arm    (searching),
+      .need_arm    (derived_need_arm),
       .first       (theta1 + SIDX_W'(period) - SIDX_W'(tol)),
       .count       (SIDX_W'({tol, 1'b1})),
       .in_valid    (energy_valid),
@@ -360,7 +369,7 @@ module ck_timing
       .clk         (clk),
       .rst_n       (rst_n),
       .arm         (searching && ls1_path_done),
-      .need_arm    (searching),
+      .need_arm    (derived_need_arm),
       .first       (p1 + SIDX_W'(period)),
       .count       (SIDX_W'(1)),
       .in_valid    (metric_valid),

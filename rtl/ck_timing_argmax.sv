@@ -141,11 +141,13 @@ module ck_timing_argmax
   end
 
   // Track the search state
+  // Both flags clear after any cycle with arm low, so a search that opens in the next cycle
+  // starts with none of the previous search's results.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       found <= 1'b0;
       done  <= 1'b0;
-    end else if (!armed) begin
+    end else if (!armed || !arm) begin
       found <= 1'b0;
       done  <= 1'b0;
     end else begin
@@ -266,8 +268,11 @@ module ck_timing_argmax
     end
   end
 
+  // Give the window start until a position is found
+  // The live start is used because the registered one still holds the previous search's
+  // start in a search's first cycle, and other windows are derived from this position.
   assign best_value = found ? found_value : '0;
-  assign best_pos = found ? found_pos : first_q;
+  assign best_pos = found ? found_pos : first;
   assign best_payload = found ? found_payload : payload_t'(0);
 
   // Parameter checks
