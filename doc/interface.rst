@@ -328,7 +328,8 @@ Setting ``ENABLE`` starts the search for packets. Enable is refused (the bit
 stays clear and ``CFG_ERR`` is set) when the tables are invalid: a pilot
 outside the used band, on DC, or two pilots on one bin. A write to ``CTRL``
 acts from the pair presented in the cycle after its access phase, which is
-the first pair that the detector searches when you set ``ENABLE``.
+the first pair that the detector searches when you set ``ENABLE`` after reset
+or once a drain has ended.
 
 Clearing ``ENABLE`` stops the receiver at once: acquisition ends (with
 ``agc_release`` if the gain was frozen), uncommitted output is discarded
