@@ -108,6 +108,11 @@ unit copies the settings from ``ctx_slots[pkt]`` (the ``timing`` fields and
 with the 12-bit offset sign-extended. P is 576 when ``cp_long`` is 0 and 640
 when it is 1. A ``fall_valid`` while a search is running is ignored.
 
+The unit is idle again in the cycle in which it strobes ``dec_valid``. A
+``fall_valid`` in that cycle, or in the cycle after ``search_abort``, opens a
+new search. A search that opens in time (see the opening deadline) is decided
+from its own windows only.
+
 LS1 search
 ~~~~~~~~~~
 
