@@ -7,9 +7,13 @@ module ck_timing_tb;
   localparam int unsigned NUM_ANT = CFG.num_ant;
   localparam int unsigned PAIR_W = $bits(ck_derot_pair_t);
   localparam int unsigned ENTRY_W = 1 + NUM_ANT * PAIR_W;
-  localparam int unsigned MAX_ENTRIES = 524288;
+  localparam int unsigned MAX_ENTRIES = 655360;
   localparam int unsigned MAX_CASES = 256;
-  localparam int unsigned CASE_WORDS = 24;
+  localparam int unsigned CASE_WORDS = 30;
+  localparam int unsigned DECISION_WORDS = 6;
+  localparam int unsigned MAX_DECISIONS = 2;
+  localparam int unsigned POSITIONS_FREE = 4;
+  localparam int unsigned COUNT_OPTIONAL = 16;
   localparam int unsigned DRAIN_CYCLES = 80;
   localparam int unsigned RESET_CYCLES = 3;
   localparam int unsigned ORIGIN_DELAY = 64;
@@ -33,14 +37,14 @@ module ck_timing_tb;
     W_TOL,
     W_FRAC,
     W_FALL2_SIDX,
+    W_ORIGIN,
     W_COUNT,
     W_FLAGS,
     W_START,
     W_ESTIMATE,
     W_THETA1,
     W_THETA2,
-    W_P1,
-    W_ORIGIN
+    W_P1
   } word_e;
 
   logic                         clk;
@@ -53,7 +57,7 @@ module ck_timing_tb;
   logic           [ PIDX_W-1:0] acq_origin;
   logic                         rot_valid;
   logic           [ PIDX_W-1:0] rot_pidx;
-  ck_derot_pair_t               rot_data        [                   NUM_ANT];
+  ck_derot_pair_t               rot_data       [                   NUM_ANT];
   logic                         search_abort;
   logic                         dec_valid;
   logic                         dec_ok;
@@ -64,22 +68,26 @@ module ck_timing_tb;
   logic           [ SIDX_W-1:0] dec_theta2;
   logic           [ SIDX_W-1:0] dec_p1;
 
-  logic           [ENTRY_W-1:0] stimulus        [               MAX_ENTRIES];
-  logic           [       31:0] cases           [1 + MAX_CASES * CASE_WORDS];
-  logic           [        3:0] coef_codes      [                     FFT_N];
+  logic           [ENTRY_W-1:0] stimulus       [               MAX_ENTRIES];
+  logic           [       31:0] cases          [1 + MAX_CASES * CASE_WORDS];
+  logic           [        3:0] coef_codes     [                     FFT_N];
   string                        case_dir;
   int                           results;
   int                           trace;
-  logic signed    [       11:0] trace_fr        [                         4];
+  logic signed    [       11:0] trace_fr       [                         4];
   int                           energy_trace;
   int                           case_index;
   int                           errors;
   int                           tick;
   int                           dec_count;
-  int                           dec_tick;
-  logic                         dec_ok_seen;
-  logic           [        2:0] dec_reason_seen;
-  logic           [ SIDX_W-1:0] dec_seen        [                         5];
+  int                           dec_tick       [             MAX_DECISIONS];
+  logic                         dec_ok_seen    [             MAX_DECISIONS];
+  logic           [        2:0] dec_reason_seen[             MAX_DECISIONS];
+  logic           [ SIDX_W-1:0] dec_seen       [             MAX_DECISIONS] [5];
+  int                           abort_metric;
+  int                           abort_energy;
+  int                           reopen_metric;
+  int                           reopen_energy;
 
   // Run the clock
   initial begin
@@ -95,7 +103,7 @@ module ck_timing_tb;
 
   always @(posedge clk) begin
     if (trace != 0 && u_dut.metric_valid) begin
-      $fwrite(trace, "%0d %0d %0d %0d %0d %0d %0d %0d\n", case_index, u_dut.metric_pidx,
+      $fwrite(trace, "%0d %0d %0d %0d %0d %0d %0d %0d %0d\n", case_index, tick, u_dut.metric_pidx,
               u_dut.metric_lambda[0], u_dut.metric_lambda[1], trace_fr[0], trace_fr[1],
               trace_fr[2], trace_fr[3]);
     end
@@ -104,7 +112,7 @@ module ck_timing_tb;
   // Trace the energy metric
   always @(posedge clk) begin
     if (energy_trace != 0 && u_dut.energy_valid) begin
-      $fwrite(energy_trace, "%0d %0d %0d %0d\n", case_index, u_dut.energy_pidx,
+      $fwrite(energy_trace, "%0d %0d %0d %0d %0d\n", case_index, tick, u_dut.energy_pidx,
               u_dut.energy_sum[0], u_dut.energy_sum[1]);
     end
   end
@@ -112,6 +120,16 @@ module ck_timing_tb;
   // Read one word of the current case
   function automatic logic [31:0] word(input int index, input word_e name);
     return cases[1+index*CASE_WORDS+int'(name)];
+  endfunction
+
+  // Read one word of an expected decision
+  function automatic logic [31:0] decision_word(input int index, input int k, input word_e name);
+    return cases[1+index*CASE_WORDS+int'(name)+k*DECISION_WORDS];
+  endfunction
+
+  // Name the pair a stream presents, or -1 while it is idle
+  function automatic int stream_pair(input logic valid, input logic [PIDX_W-1:0] pidx);
+    return valid ? int'(pidx) : -1;
   endfunction
 
   // Set the context of the case, the other slot with settings that would fail
@@ -143,14 +161,32 @@ module ck_timing_tb;
     next_pidx = PIDX_W'(word(index, W_PIDX_BASE));
     tick = 0;
     dec_count = 0;
+    abort_metric = -1;
+    abort_energy = -1;
+    reopen_metric = -1;
+    reopen_energy = -1;
     for (int e = 0; e < entries + DRAIN_CYCLES; e++) begin
       @(negedge clk);
+
+      // Keep the first decisions
+      if (dec_valid && dec_count < MAX_DECISIONS) begin
+        dec_tick[dec_count] = tick;
+        dec_ok_seen[dec_count] = dec_ok;
+        dec_reason_seen[dec_count] = dec_reason;
+        dec_seen[dec_count] = '{dec_start_sidx, dec_estimate, dec_theta1, dec_theta2, dec_p1};
+      end
       if (dec_valid) begin
         dec_count++;
-        dec_tick = tick;
-        dec_ok_seen = dec_ok;
-        dec_reason_seen = dec_reason;
-        dec_seen = '{dec_start_sidx, dec_estimate, dec_theta1, dec_theta2, dec_p1};
+      end
+
+      // Note where the metric streams stand when the search is dropped and reopened
+      if (e == int'(word(index, W_ABORT))) begin
+        abort_metric = stream_pair(u_dut.metric_valid, u_dut.metric_pidx);
+        abort_energy = stream_pair(u_dut.energy_valid, u_dut.energy_pidx);
+      end
+      if (e == int'(word(index, W_FALL2))) begin
+        reopen_metric = stream_pair(u_dut.metric_valid, u_dut.metric_pidx);
+        reopen_energy = stream_pair(u_dut.energy_valid, u_dut.energy_pidx);
       end
       rot_valid = 1'b0;
       if (e < entries) begin
@@ -184,35 +220,60 @@ module ck_timing_tb;
     end
   endtask
 
-  // Compare the decision with the model's
+  // Compare each decision with the model's
   task automatic compare(input int index);
     logic [SIDX_W-1:0] expected[5];
-    expected = '{
-        SIDX_W'(word(index, W_START)),
-        SIDX_W'(word(index, W_ESTIMATE)),
-        SIDX_W'(word(index, W_THETA1)),
-        SIDX_W'(word(index, W_THETA2)),
-        SIDX_W'(word(index, W_P1))
-    };
-    if (dec_count != int'(word(index, W_COUNT))) begin
-      $error("case %0d: %0d decisions, expected %0d", index, dec_count, word(index, W_COUNT));
+    logic [31:0] flags;
+    logic [31:0] count_word;
+    int expected_count;
+    int kept;
+    kept = dec_count < MAX_DECISIONS ? dec_count : MAX_DECISIONS;
+    count_word = word(index, W_COUNT);
+    expected_count = int'(count_word[15:0]);
+
+    // Accept one decision fewer where the last fall may be ignored
+    if (count_word[COUNT_OPTIONAL] && dec_count == expected_count - 1) begin
+      expected_count = dec_count;
+    end
+    if (dec_count != expected_count) begin
+      $error("case %0d: %0d decisions, expected %0d", index, dec_count, expected_count);
       errors++;
-    end else if (dec_count == 1) begin
-      if (dec_ok_seen != word(
-              index, W_FLAGS
-          ) >> 3 || dec_reason_seen != 3'(word(
-              index, W_FLAGS
-          )) || dec_seen != expected) begin
-        $error(
-            "case %0d: decision ok %0d reason %0d start %0d theta1 %0d theta2 %0d p1 %0d differs",
-            index, dec_ok_seen, dec_reason_seen, dec_seen[0], dec_seen[2], dec_seen[3],
-            dec_seen[4]);
-        errors++;
+    end else begin
+      for (int k = 0; k < kept; k++) begin
+        flags = decision_word(index, k, W_FLAGS);
+        expected = '{
+            SIDX_W'(decision_word(index, k, W_START)),
+            SIDX_W'(decision_word(index, k, W_ESTIMATE)),
+            SIDX_W'(decision_word(index, k, W_THETA1)),
+            SIDX_W'(decision_word(index, k, W_THETA2)),
+            SIDX_W'(decision_word(index, k, W_P1))
+        };
+
+        // Positions of a search that opened after its windows carry no meaning
+        if (flags[POSITIONS_FREE]) begin
+          expected = dec_seen[k];
+        end
+        if (dec_ok_seen[k] != flags[3] || dec_reason_seen[k] != flags[2:0] ||
+            dec_seen[k] != expected) begin
+          $error(
+              "case %0d: decision %0d ok %0d reason %0d start %0d theta1 %0d theta2 %0d p1 %0d differs",
+              index, k, dec_ok_seen[k], dec_reason_seen[k], dec_seen[k][0], dec_seen[k][2],
+              dec_seen[k][3], dec_seen[k][4]);
+          errors++;
+        end
       end
     end
-    $fwrite(results, "case %0d count %0d ok %0d reason %0d start %0d estimate %0d theta1 %0d",
-            index, dec_count, dec_ok_seen, dec_reason_seen, dec_seen[0], dec_seen[1], dec_seen[2]);
-    $fwrite(results, " theta2 %0d p1 %0d tick %0d\n", dec_seen[3], dec_seen[4], dec_tick);
+
+    // Write every kept decision and where the streams stood
+    $fwrite(results, "case %0d count %0d abort_metric %0d abort_energy %0d", index, dec_count,
+            abort_metric, abort_energy);
+    $fwrite(results, " reopen_metric %0d reopen_energy %0d\n", reopen_metric, reopen_energy);
+    for (int k = 0; k < kept; k++) begin
+      $fwrite(results, "case %0d decision %0d ok %0d reason %0d start %0d estimate %0d", index, k,
+              dec_ok_seen[k], dec_reason_seen[k], dec_seen[k][0], dec_seen[k][1]);
+      $fwrite(results, " theta1 %0d theta2 %0d p1 %0d tick %0d\n", dec_seen[k][2], dec_seen[k][3],
+              dec_seen[k][4], dec_tick[k]);
+    end
   endtask
 
   // Run every case from reset
@@ -238,13 +299,26 @@ module ck_timing_tb;
     fall_valid = 1'b0;
     acq_origin = '0;
     search_abort = 1'b0;
-    dec_tick = 0;
-    dec_ok_seen = 1'b0;
-    dec_reason_seen = '0;
-    dec_seen = '{default: '0};
+    for (int k = 0; k < MAX_DECISIONS; k++) begin
+      dec_tick[k] = 0;
+      dec_ok_seen[k] = 1'b0;
+      dec_reason_seen[k] = '0;
+      dec_seen[k] = '{default: '0};
+    end
     for (int a = 0; a < NUM_ANT; a++) begin
       rot_data[a] = '0;
     end
+
+    // Refuse a case table or stimulus that the arrays cut short
+    if (cases[0] > MAX_CASES) begin
+      $fatal(1, "ck_timing_tb: %0d cases, room for %0d", cases[0], MAX_CASES);
+    end
+    for (int index = 0; index < int'(cases[0]); index++) begin
+      if (word(index, W_FIRST) + word(index, W_ENTRIES) > MAX_ENTRIES) begin
+        $fatal(1, "ck_timing_tb: case %0d ends past entry %0d", index, MAX_ENTRIES);
+      end
+    end
+
     for (int index = 0; index < int'(cases[0]); index++) begin
       case_index = index;
       set_context(index);

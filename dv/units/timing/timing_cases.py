@@ -14,9 +14,11 @@ from ck_model.rx import opening_late
 from ck_model.seeds import named_rng
 from ck_model.timing import REASON_LATE, REASON_NO_PATH, REASON_OK, REASON_POLARITY, REASON_WEAK
 
-CASE_WORDS = 24
+CASE_WORDS = 30
+DECISION_WORDS = 6
+MAX_DECISIONS = 2
 RESET_CYCLES = 3
-NEVER = 0xFFFF
+NEVER = 0x7FFFFFFF
 FALL_DELAY = 16
 DETECTOR_DELAY = 64
 CORR_PAIRS = air.FFT_N // 2
@@ -26,6 +28,13 @@ ORIGIN_PAIRS_BEFORE_FALL = 128
 REASON_NAMES = ["ok", "late", "no path", "polarity", "weak"]
 LATENCY_ENERGY = 32
 LATENCY_CHECK = 24
+LATENCY_LAMBDA = 12
+LATENCY_SUM = 20
+POSITIONS_FREE = 1 << 4
+COUNT_OPTIONAL = 1 << 16
+SIDX_MOD = 1 << 16
+PREAMBLE_SHORT = air.SHORT_LEN * air.SHORT_REPEATS
+PERIOD = air.CP_SHORT + air.FFT_N
 TABLES = air.make_tables()
 
 
@@ -58,6 +67,13 @@ class Case:
     expect: object = REASON_OK
     exact_first: bool = False
     isi_free: bool = False
+    tail: int = 256
+    second_at: object = None
+    abort_on: tuple = None
+    reopen_on: tuple = None
+    refall_after: int = None
+    refall_optional: bool = False
+    compare_positions: bool = True
 
 
 CASES = [
@@ -103,6 +119,40 @@ CASES = [
     Case("origin_half_range_ahead", nc=8, origin_before=PIDX_MOD // 2, expect=REASON_LATE),
 ]
 
+# Reopen searches over the previous search's positions
+#
+# A search aborted before any LS1 position has its check position at theta_s + P. The reopening
+# cycles run from the one where the metric stream presents it to three cycles later, because no
+# latency is stated for the stages behind the stream. The new packet's plateau falls in that cycle.
+CASES += [Case(f"abort_reopen_on_old_check_{k}", paths=[(0, 0.7), (5, 1.0)], nc=16, abort_after=20,
+               reopen_on=("metric", "theta_s", PERIOD + 2 * k), second_at="natural") for k in range(4)]
+
+# Abort while the energy stream is inside the old LS2 window and reopen in the next cycle. The new
+# packet starts at sample 2560, past every sample the first search reads, so the fall comes early
+# and the new search waits for its window. The cases after these place it the same way.
+CASES += [Case(f"abort_in_old_ls2_reopen_at_once_{name}", paths=[(0, 0.7), (5, 1.0)], nc=16,
+               abort_on=("energy", "theta1", PERIOD + offset), reopen_after=1, second_at=2560)
+          for name, offset in (("first", -16), ("middle", 0), ("last", 16))]
+
+# Fall again as the first search decides
+#
+# The unit may ignore a fall in the cycle of dec_valid or open a search on it, so that case
+# accepts one decision fewer but holds a second decision to the model.
+CASES += [
+    Case("refall_in_decision_cycle", paths=[(0, 0.7), (5, 1.0)], nc=16, refall_after=0, second_at=2560,
+         refall_optional=True),
+    Case("refall_after_decision", paths=[(0, 0.7), (5, 1.0)], nc=16, refall_after=1, second_at=2560),
+]
+
+# Fall again as the stream meets the decided search's theta_s + P after the 16-bit positions wrap.
+# The run is long, so it covers one cycle, two after the metric stream presents the position.
+CASES += [Case("refall_on_wrapped_old_check", paths=[(0, 0.7), (5, 1.0)], nc=16,
+               reopen_on=("metric", "theta_s", PERIOD + 4 + SIDX_MOD), second_at="natural")]
+
+# Open after the whole LS1 window has passed, while the streams present theta_s + P - tol .. + tol
+CASES += [Case(f"fall_late_{k}", nc=8, fall_late=k, expect=REASON_LATE, compare_positions=False)
+          for k in (288, 291, 296, 301)]
+
 LARGE_ONLY = [
     Case("dead_antenna", paths=[(0, 0.5), (40, 1.0)], snr_db=10.0, nc=48, dead=(3,),
          isi_free=True),
@@ -133,17 +183,44 @@ def metrics(capture, long_coef):
     return fr_re, fr_im, timing.path_metric(rounded)
 
 
-def decide(capture, settings, fall_index, base_sidx, late, origin):
+def fields_of(decision, base_sidx):
     """The model's decision with its positions as 16-bit sample indices of the unit."""
-    decision = timing.fine_timing(capture, TABLES.long_coef, fall_index, settings, late=late,
-                                  origin=origin)
+    fields = {"ok": decision.ok, "reason": decision.reason}
     for name in ("start", "estimate", "theta1", "theta2", "p1"):
-        setattr(decision, name, (base_sidx + getattr(decision, name)) & 0xFFFF)
-    return decision
+        fields[name] = (base_sidx + getattr(decision, name)) % SIDX_MOD
+    return fields
 
 
-def fields_of(decision):
-    return {name: getattr(decision, name) for name in ("ok", "reason", "start", "estimate", "theta1", "theta2", "p1")}
+def first_theta_s(case):
+    """First LS1 position of the first search, by the placement of its fall."""
+    return case.lead + PREAMBLE_SHORT + FALL_DELAY + settings_of(case).search_offset
+
+
+def stream_entry(stream, position, nc):
+    """Entry in which a gap-free stream presents a position, by the latency table."""
+    pair = position // 2 + CORR_PAIRS
+    if stream == "metric":
+        return pair + LATENCY_LAMBDA
+    return pair + nc // 2 + LATENCY_SUM
+
+
+def second_start(case):
+    """First sample of the second packet, or None where the case has one packet."""
+    if case.second_at != "natural":
+        return case.second_at
+
+    # Place the second packet so that its plateau falls in the reopening cycle
+    stream, anchor, offset = case.reopen_on
+    assert anchor == "theta_s" and case.gap_rate == 0
+    entry = stream_entry(stream, first_theta_s(case) + offset, case.nc)
+    return 2 * (entry - FALL_LAG) - DETECTOR_DELAY - FALL_DELAY - PREAMBLE_SHORT
+
+
+def decision_tick(pair_entries, settings, theta1, p1):
+    """Entry of dec_valid by the latency rule, from absolute theta1 and p1."""
+    pair_energy = (theta1 + settings.period + settings.tol) // 2 + settings.nc // 2 + CORR_PAIRS
+    pair_check = (p1 + settings.period) // 2 + CORR_PAIRS
+    return max(pair_entries[pair_energy] + LATENCY_ENERGY, pair_entries[pair_check] + LATENCY_CHECK)
 
 
 def completing_pair(pair_entries, entry):
@@ -177,7 +254,7 @@ def path_span(case):
 def make_capture(case, num_ant):
     """Transmit one packet through fixed paths and return 12-bit samples per antenna."""
     packet = air.transmit(TABLES, num_data=2, cp=case.cp, seed="timing/" + case.name,
-                          lead=case.lead, tail=256)
+                          lead=case.lead, tail=case.tail)
     samples = packet.samples.copy()
     ls2 = packet.ls1_start + packet.period
     ls1 = samples[packet.ls1_start:ls2]
@@ -193,6 +270,14 @@ def make_capture(case, num_ant):
         for start, scale in ((packet.ls1_start, case.pattern[0]), (ls2, -case.pattern[1])):
             symbol = scale * body
             samples[start:start + packet.period] = np.concatenate([symbol[-case.cp:], symbol])
+
+    # Cut the first packet where the second begins
+    start = second_start(case)
+    if start is not None:
+        second = air.transmit(TABLES, num_data=2, cp=case.cp, seed="timing/second/" + case.name,
+                              tail=case.tail)
+        padding = np.zeros(max(0, start - len(samples)), complex)
+        samples = np.concatenate([samples[:start], padding, second.samples])
     rng = named_rng("timing/channel/" + case.name)
     rows = []
     for antenna in range(num_ant):
@@ -230,6 +315,7 @@ def build_case(case, num_ant, first_entry):
     settings = settings_of(case)
     period = settings.period
     words, pair_entries = stimulus_words(capture, case.gap_rate, named_rng("timing/gaps/" + case.name))
+    assert len(words) < NEVER
 
     # Place the plateau fall just after the short section
     fall_index = packet.ls1_start + FALL_DELAY
@@ -237,67 +323,111 @@ def build_case(case, num_ant, first_entry):
     fall_entry = pair_entries[(fall_index + DETECTOR_DELAY) // 2] + FALL_LAG
     if case.fall_late is not None:
         fall_entry = pair_entries[theta_s // 2 + CORR_PAIRS + case.fall_late] + FALL_LAG
+    first = timing.fine_timing(capture, TABLES.long_coef, fall_index, settings)
+
+    # Time the abort and the second fall by cycles or by the positions the streams present
+    anchors = {"theta_s": theta_s, "theta1": first.theta1}
+
+    def entry_on(spec):
+        stream, anchor, offset = spec
+        assert case.gap_rate == 0
+        return stream_entry(stream, anchors[anchor] + offset, settings.nc)
+
     fall2_entry = abort_entry = reset_entry = NEVER
     if case.abort_after is not None:
         abort_entry = fall_entry + case.abort_after
+    if case.abort_on is not None:
+        abort_entry = entry_on(case.abort_on)
+    if abort_entry != NEVER:
         fall2_entry = abort_entry + case.reopen_after
+    if case.reopen_on is not None:
+        fall2_entry = entry_on(case.reopen_on)
+    if case.refall_after is not None:
+        fall2_entry = decision_tick(pair_entries, settings, first.theta1, first.p1) + case.refall_after
     if case.reset_after is not None:
         reset_entry = fall_entry + case.reset_after
 
+    # Aim the second fall at the second packet, or shift it from the first
+    second = second_start(case)
     fall2_index = fall_index + case.reopen_shift
-    opening = fall_entry
+    if second is not None:
+        fall2_index = second + PREAMBLE_SHORT + FALL_DELAY
+    searches = [(fall_index, fall_entry, packet.ls1_body)]
     if fall2_entry != NEVER:
-        theta_s = fall2_index + settings.search_offset
-        opening = fall2_entry
+        body = packet.ls1_body if second is None else second + PREAMBLE_SHORT + case.cp
+        searches.append((fall2_index, fall2_entry, body))
+
+    # Keep the searches that decide, every one unless the first was dropped
+    deciding = searches if abort_entry == NEVER else searches[-1:]
+    if case.expect is None and not case.profile:
+        deciding = []
+    last_fall = searches[-1][0]
     first_delay, spread = path_span(case)
 
     # Decide a late opening by the pair that completed the fall, as one sample with a hold of one
-    late = opening_late(2 * completing_pair(pair_entries, opening), 1, theta_s)
+    def late_of(fall, entry):
+        return opening_late(2 * completing_pair(pair_entries, entry), 1, fall + settings.search_offset)
 
     # Place the origin well before the window, or a given number of pairs before the window start
     pidx_base = case.pidx_base
     origin = (fall_index >> 1) - ORIGIN_PAIRS_BEFORE_FALL
     if case.origin_before is not None:
-        start = timing.fine_timing(capture, TABLES.long_coef, fall2_index, settings, late=late).start
+        start = timing.fine_timing(capture, TABLES.long_coef, last_fall, settings).start
         origin = (start >> 1) - case.origin_before
         if case.start_pair_at is not None:
             pidx_base = (case.start_pair_at - (start >> 1)) % PIDX_MOD
     base_sidx = 2 * pidx_base
-    expected = decide(capture, settings, fall2_index, base_sidx, late, origin)
-    decisions = int(case.expect is not None or case.profile)
 
-    # Find the pairs that complete the last S and the check path
-    def unwrap(position):
-        return (position - base_sidx) & 0xFFFF
+    # Ask the model for each decision and the cycle the latency rule gives it
+    expected = []
+    decision_table = []
+    searched = []
+    latency_ticks = []
+    first_paths = []
+    for fall, entry, body in deciding:
+        late = late_of(fall, entry)
+        decision = timing.fine_timing(capture, TABLES.long_coef, fall, settings, late=late,
+                                      origin=origin)
+        fields = fields_of(decision, base_sidx)
+        expected.append(fields)
+        flags = (int(decision.ok) << 3) | decision.reason
+        if not case.compare_positions:
+            flags |= POSITIONS_FREE
+        decision_table += [flags] + [fields[name] for name in ("start", "estimate", "theta1", "theta2", "p1")]
+        if not late and case.compare_positions:
+            searched.append((fall + settings.search_offset, decision.theta1 + period + settings.tol))
+        tick = decision_tick(pair_entries, settings, decision.theta1, decision.p1)
+        latency_ticks.append(tick if case.gap_rate == 0 and tick > entry else None)
+        first_paths.append((base_sidx + body + first_delay) % SIDX_MOD)
+    decision_table += [0] * (DECISION_WORDS * (MAX_DECISIONS - len(deciding)))
 
-    theta1 = unwrap(expected.theta1)
-    p1 = unwrap(expected.p1)
-    pair_energy = (theta1 + period + settings.tol) // 2 + settings.nc // 2 + CORR_PAIRS
-    pair_check = (p1 + period) // 2 + CORR_PAIRS
-    latency_tick = max(pair_entries[pair_energy] + LATENCY_ENERGY,
-                       pair_entries[pair_check] + LATENCY_CHECK)
+    # Name the positions the streams should present at the abort and the second fall
+    def target_of(spec):
+        if spec is None:
+            return None
+        stream, anchor, offset = spec
+        return [stream, (base_sidx + anchors[anchor] + offset) % SIDX_MOD]
 
     table = [first_entry, len(words), pidx_base & 0x7FFF, fall_entry, fall2_entry,
-             abort_entry, reset_entry, (base_sidx + fall_index) & 0xFFFF,
+             abort_entry, reset_entry, (base_sidx + fall_index) % SIDX_MOD,
              (case.pkt << 1) | int(settings.cp_long), settings.nc, settings.backoff,
              settings.search_offset & 0xFFF, settings.search_len, settings.tol, settings.ls2_peak_frac,
-             (base_sidx + fall2_index) & 0xFFFF,
-             decisions, (int(expected.ok) << 3) | expected.reason, expected.start, expected.estimate,
-             expected.theta1, expected.theta2, expected.p1, (pidx_base + origin) % PIDX_MOD]
+             (base_sidx + fall2_index) % SIDX_MOD, (pidx_base + origin) % PIDX_MOD,
+             len(deciding) | (COUNT_OPTIONAL if case.refall_optional else 0)] + decision_table
     assert len(table) == CASE_WORDS
     info = {
         "case": asdict(case),
         "pidx_base": pidx_base,
-        "late_opening": late,
-        "expected": fields_of(expected),
-        "first_path": (base_sidx + packet.ls1_body + first_delay) & 0xFFFF,
+        "expected": expected,
+        "first_paths": first_paths,
         "spread": spread,
         "period": period,
-        "decisions": decisions,
-        "theta_s": theta_s,
+        "decisions": len(deciding),
+        "searched": searched,
         "clean_from": 0 if reset_entry == NEVER else 2 * (reset_entry + RESET_CYCLES),
-        "search_last": theta1 + period + settings.tol,
-        "latency_tick": latency_tick if case.gap_rate == 0 else None,
+        "latency_ticks": latency_ticks,
+        "abort_target": target_of(case.abort_on),
+        "reopen_target": target_of(case.reopen_on),
         "cycles": len(words),
     }
     return words, table, info
@@ -318,9 +448,9 @@ def generate(out_dir, num_ant, names, indoor):
     infos = []
     for case in cases:
         words, case_table, info = build_case(case, num_ant, len(stimulus))
-        print(f"timing: {case.name}: {len(words)} cycles, model {REASON_NAMES[info['expected']['reason']]}"
-              f" theta1 {info['expected']['theta1']} theta2 {info['expected']['theta2']}"
-              f" start {info['expected']['start']}", flush=True)
+        models = [f"model {REASON_NAMES[want['reason']]} theta1 {want['theta1']} theta2 {want['theta2']}"
+                  f" start {want['start']}" for want in info["expected"]]
+        print(f"timing: {case.name}: {len(words)} cycles, {'; '.join(models) or 'no decision'}", flush=True)
         stimulus += words
         table += case_table
         infos.append(info)
@@ -340,14 +470,20 @@ def generate(out_dir, num_ant, names, indoor):
 
 
 def parse_results(path):
+    """Each case's summary line, with its decisions in order."""
     rows = {}
     with open(path) as handle:
         for line in handle:
             parts = line.split()
-            if not parts or parts[0] != "case":
+            if len(parts) < 4 or parts[0] != "case" or len(parts) % 2:
                 raise ValueError(f"unparsed result line: {line.strip()}")
-            values = dict(zip(parts[2::2], (int(v) for v in parts[3::2])))
-            rows[int(parts[1])] = values
+            index = int(parts[1])
+            if parts[2] == "decision":
+                values = dict(zip(parts[4::2], (int(v) for v in parts[5::2])))
+                rows[index]["decisions"].append(values)
+            else:
+                rows[index] = dict(zip(parts[2::2], (int(v) for v in parts[3::2])))
+                rows[index]["decisions"] = []
     return rows
 
 
@@ -359,57 +495,150 @@ def read_trace(path, fields):
             parts = line.split()
             if len(parts) != fields:
                 raise ValueError(f"unparsed trace line: {line.strip()}")
-            if any("x" in part or "z" in part for part in parts[2:]):
+            if any("x" in part or "z" in part for part in parts[3:]):
                 continue
             values = [int(part) for part in parts]
             traces.setdefault(values[0], []).append(values[1:])
     return traces
 
 
-def check_trace(case, pidx_base, num_ant, rows, energy_rows, first, last, clean_from):
+def unwrap(rows, base):
+    """Absolute position of each traced pair, counting 16-bit wraps by the cycles between rows.
+
+    The stream starts with the pairs before the first sample, whose positions are negative.
+    A stream moves at most one pair a cycle, so the cycles between two rows bound the step.
+    """
+    position = None
+    for tick, pidx, *values in rows:
+        index = (2 * pidx - base) % SIDX_MOD
+        if position is None:
+            position = index - SIDX_MOD if index >= SIDX_MOD // 2 else index
+        else:
+            step = (index - position) % SIDX_MOD
+            step += SIDX_MOD * ((2 * (tick - last_tick) - step) // SIDX_MOD)
+            position += step
+        last_tick = tick
+        yield position, values
+
+
+def check_trace(case, pidx_base, num_ant, rows, energy_rows, searched, clean_from):
     """Compare every traced lambda, antenna 0 correlation and searched S with the model."""
     _, capture = make_capture(Case(**{**case, "paths": [tuple(p) for p in case["paths"]]}), num_ant)
     fr_re, fr_im, lam = metrics(capture, TABLES.long_coef)
     base = 2 * pidx_base
     nc = case["nc"]
 
-    # Compare S over both searches, lambda before the first position never entering
+    # Compare S over both searches of each search that opened in time
     energy_compared = 0
-    if first is None:
-        energy_rows = []
-        first, last = 0, -1
-    for pidx, sum_even, sum_odd in energy_rows:
-        position = (2 * pidx - base) & 0xFFFF
+    wanted = {theta for first, last in searched for theta in range(first, last + 1)}
+    for position, (sum_even, sum_odd) in unwrap(energy_rows, base):
         for offset, got in ((0, sum_even), (1, sum_odd)):
             theta = position + offset
-            if first <= theta <= last:
+            if theta in wanted:
                 want = int(np.sum(lam[theta:theta + nc]))
                 if got != want:
                     return 0, f"S at position {theta}: rtl {got} model {want}"
                 energy_compared += 1
-    if energy_compared < last - first + 1:
-        return 0, f"only {energy_compared} S values compared of {last - first + 1}"
+    if energy_compared < len(wanted):
+        return 0, f"only {energy_compared} S values compared of {len(wanted)}"
 
     compared = 0
-    for pidx, lambda_even, lambda_odd, re_even, im_even, re_odd, im_odd in rows:
-        position = (2 * pidx - base) & 0xFFFF
-        if position + 1 >= len(lam) or position < clean_from:
+    for position, values in unwrap(rows, base):
+        if position + 1 >= len(lam) or position < max(clean_from, 0):
             continue
         want = [lam[position], lam[position + 1], fr_re[0, position], fr_im[0, position],
                 fr_re[0, position + 1], fr_im[0, position + 1]]
-        got = [lambda_even, lambda_odd, re_even, im_even, re_odd, im_odd]
-        if got != [int(w) for w in want]:
-            return compared, f"metric at position {position}: rtl {got} model {[int(w) for w in want]}"
+        want = [int(w) for w in want]
+        if list(values) != want:
+            return compared, f"metric at position {position}: rtl {list(values)} model {want}"
         compared += 1
     return compared, None
+
+
+def stream_problems(name, target, metric, energy):
+    """Check that a stream presented the targeted position's pair when the event came."""
+    if target is None:
+        return []
+    stream, position = target
+    pair = metric if stream == "metric" else energy
+    if pair < 0:
+        return [f"{stream} stream idle at the {name}, case expects position {position}"]
+    if (2 * pair) % SIDX_MOD != position & ~1:
+        return [f"{stream} stream at position {2 * pair} at the {name}, case expects {position}"]
+    return []
+
+
+def check_decisions(info, row):
+    """Compare the unit's decisions with the model and the case's own expectations."""
+    case = info["case"]
+    problems = []
+    notes = []
+    got_all = row["decisions"]
+    count_ok = row["count"] == info["decisions"]
+
+    # Accept either reading of a fall in the decision's own cycle, but hold a second decision to the model
+    if case["refall_optional"]:
+        if row["count"] == info["decisions"] - 1:
+            count_ok = True
+            notes.append("the fall in the decision cycle was ignored")
+        elif count_ok:
+            notes.append("the fall in the decision cycle opened a search")
+    if not count_ok:
+        problems.append(f"{row['count']} decisions, expected {info['decisions']}")
+    for k, want in enumerate(info["expected"]):
+        label = f"decision {k}: " if info["decisions"] > 1 else ""
+        if k < len(got_all) and count_ok:
+            got_row = got_all[k]
+            got = {"ok": bool(got_row["ok"]), "reason": got_row["reason"]}
+            compared = {"ok": want["ok"], "reason": want["reason"]}
+            if case["compare_positions"]:
+                for name in ("start", "estimate", "theta1", "theta2", "p1"):
+                    got[name] = got_row[name]
+                    compared[name] = want[name]
+            if got != compared:
+                problems.append(f"{label}rtl {got} model {compared}")
+            tick = info["latency_ticks"][k]
+            if not case["compare_positions"]:
+                notes.append(f"{label}positions and tick {got_row['tick']} not compared, the search "
+                             f"opened after its windows had passed")
+            elif tick is not None and got_row["tick"] != tick:
+                problems.append(f"{label}decision at tick {got_row['tick']}, latency rule gives {tick}")
+            elif tick is None and case["gap_rate"] == 0:
+                notes.append(f"{label}tick {got_row['tick']} not checked, the search opened after the "
+                             f"cycle the latency rule gives")
+
+        # Check the model's decision against the case's intent
+        if case["expect"] is not None and want["reason"] != case["expect"]:
+            problems.append(f"{label}reason {REASON_NAMES[want['reason']]}, case expects "
+                            f"{REASON_NAMES[case['expect']]}")
+        first = info["first_paths"][k]
+        if case["exact_first"]:
+            if want["theta1"] != first or want["theta2"] != (first + info["period"]) % SIDX_MOD:
+                problems.append(f"{label}theta1 {want['theta1']} theta2 {want['theta2']}, "
+                                f"first path {first}")
+        if case["isi_free"]:
+            early = (first - case["cp"] + info["spread"] - want["start"]) % SIDX_MOD
+            late = (want["start"] - first) % SIDX_MOD
+            if not ((early == 0 or early >= 0x8000) and (late == 0 or late >= 0x8000)):
+                problems.append(f"{label}start {want['start']} outside the ISI-free prefix before {first}")
+    return problems, notes
+
+
+def indoor_inside(info):
+    """Whether an indoor packet synchronized with its window in the ISI-free prefix."""
+    want = info["expected"][0]
+    first = info["first_paths"][0]
+    early = (first - info["case"]["cp"] + info["spread"] - want["start"]) % SIDX_MOD
+    late = (want["start"] - first) % SIDX_MOD
+    return want["ok"] and (early == 0 or early >= 0x8000) and (late == 0 or late >= 0x8000)
 
 
 def check(out_dir):
     """Compare the unit's decisions with the model and apply the cases' own expectations."""
     with open(os.path.join(out_dir, "expected.json")) as handle:
         expected = json.load(handle)
-    traces = read_trace(os.path.join(out_dir, "metric.txt"), 8)
-    energy_traces = read_trace(os.path.join(out_dir, "energy.txt"), 4)
+    traces = read_trace(os.path.join(out_dir, "metric.txt"), 9)
+    energy_traces = read_trace(os.path.join(out_dir, "energy.txt"), 5)
     results_path = os.path.join(out_dir, "results.txt")
     if not os.path.exists(results_path):
         print("timing: no results from the simulation", flush=True)
@@ -421,7 +650,6 @@ def check(out_dir):
     for index, info in enumerate(expected["cases"]):
         case = info["case"]
         name = case["name"]
-        want = info["expected"]
         problems = []
         notes = []
         row = rows.get(index)
@@ -429,50 +657,34 @@ def check(out_dir):
             problems.append("no result")
         else:
             cycles += info["cycles"]
-            got = {"ok": bool(row["ok"]), "reason": row["reason"], "start": row["start"],
-                   "estimate": row["estimate"], "theta1": row["theta1"], "theta2": row["theta2"],
-                   "p1": row["p1"]}
-            if row["count"] != info["decisions"]:
-                problems.append(f"{row['count']} decisions, expected {info['decisions']}")
-            elif info["decisions"] and got != want:
-                problems.append(f"rtl {got} model {want}")
+            found, remarks = check_decisions(info, row)
+            problems += found
+            notes += remarks
+            problems += stream_problems("abort", info["abort_target"], row["abort_metric"],
+                                        row["abort_energy"])
+            problems += stream_problems("second fall", info["reopen_target"], row["reopen_metric"],
+                                        row["reopen_energy"])
+            if case["profile"]:
+                profiled += 1
+                inside_count += bool(indoor_inside(info))
 
-            # Check the model's decision against the case's intent
-            if case["expect"] is not None and want["reason"] != case["expect"]:
-                problems.append(f"reason {REASON_NAMES[want['reason']]}, case expects "
-                                f"{REASON_NAMES[case['expect']]}")
-            first = info["first_path"]
-            if case["exact_first"]:
-                if want["theta1"] != first or want["theta2"] != (first + info["period"]) & 0xFFFF:
-                    problems.append(f"theta1 {want['theta1']} theta2 {want['theta2']}, "
-                                    f"first path {first}")
-            if case["isi_free"] or case["profile"]:
-                early = (first - case["cp"] + info["spread"] - want["start"]) & 0xFFFF
-                late = (want["start"] - first) & 0xFFFF
-                inside = (early == 0 or early >= 0x8000) and (late == 0 or late >= 0x8000)
-                if case["profile"]:
-                    profiled += 1
-                    inside_count += inside and want["ok"]
-                elif not inside:
-                    problems.append(f"start {want['start']} outside the ISI-free prefix before "
-                                    f"{first}")
-            # Compare the path metric position by position
-            # Leave out S where the search opened late or was dropped
-            searched = info["decisions"] == 1 and not info["late_opening"]
+            # Compare the path metric position by position, and S where the model gives it
             compared, problem = check_trace(case, info["pidx_base"], expected["num_ant"],
-                                            traces.get(index, []),
-                                            energy_traces.get(index, []),
-                                            info["theta_s"] if searched else None,
-                                            info["search_last"], info["clean_from"])
+                                            traces.get(index, []), energy_traces.get(index, []),
+                                            info["searched"], info["clean_from"])
             if problem:
                 problems.append(problem)
             elif compared < 600:
                 problems.append(f"only {compared} metric pairs compared")
-            notes.append(f"{compared} metric pairs" + (", S over both searches" if searched else ""))
-            if info["latency_tick"] is not None and row["count"] == 1 == info["decisions"]:
-                if row["tick"] != info["latency_tick"]:
-                    problems.append(f"decision at tick {row['tick']}, latency rule gives "
-                                    f"{info['latency_tick']}")
+            notes.append(f"{compared} metric pairs")
+            if len(info["searched"]) == 1:
+                notes.append("S over both searches")
+            elif info["searched"]:
+                notes.append(f"S over both searches of {len(info['searched'])} decisions")
+            elif info["decisions"] == 0:
+                notes.append("S not compared, no search decided")
+            else:
+                notes.append("S not compared, the search opened after its deadline")
         status = "pass" if not problems else "FAIL"
         print(f"timing: {name}: {status} {'; '.join(problems + notes)}", flush=True)
         failures += bool(problems)
@@ -494,9 +706,11 @@ def main():
     parser.add_argument("--num-ant", type=int, default=1)
     parser.add_argument("--large", action="store_true", help="only the cases of the large build")
     parser.add_argument("--indoor", type=int, default=0, help="add this many indoor packets")
+    parser.add_argument("--only", nargs="+", help="only the cases of these names")
     args = parser.parse_args()
     if args.action == "generate":
-        generate(args.out_dir, args.num_ant, LARGE_CASES if args.large else None, args.indoor)
+        names = args.only or (LARGE_CASES if args.large else None)
+        generate(args.out_dir, args.num_ant, names, args.indoor)
         return 0
     return check(args.out_dir)
 
