@@ -13,7 +13,6 @@ module ck_timing_tb;
   localparam int unsigned DECISION_WORDS = 6;
   localparam int unsigned MAX_DECISIONS = 2;
   localparam int unsigned POSITIONS_FREE = 4;
-  localparam int unsigned COUNT_OPTIONAL = 16;
   localparam int unsigned DRAIN_CYCLES = 80;
   localparam int unsigned RESET_CYCLES = 3;
   localparam int unsigned ORIGIN_DELAY = 64;
@@ -224,17 +223,10 @@ module ck_timing_tb;
   task automatic compare(input int index);
     logic [SIDX_W-1:0] expected[5];
     logic [31:0] flags;
-    logic [31:0] count_word;
     int expected_count;
     int kept;
     kept = dec_count < MAX_DECISIONS ? dec_count : MAX_DECISIONS;
-    count_word = word(index, W_COUNT);
-    expected_count = int'(count_word[15:0]);
-
-    // Accept one decision fewer where the last fall may be ignored
-    if (count_word[COUNT_OPTIONAL] && dec_count == expected_count - 1) begin
-      expected_count = dec_count;
-    end
+    expected_count = int'(word(index, W_COUNT));
     if (dec_count != expected_count) begin
       $error("case %0d: %0d decisions, expected %0d", index, dec_count, expected_count);
       errors++;

@@ -31,7 +31,6 @@ LATENCY_CHECK = 24
 LATENCY_LAMBDA = 12
 LATENCY_SUM = 20
 POSITIONS_FREE = 1 << 4
-COUNT_OPTIONAL = 1 << 16
 SIDX_MOD = 1 << 16
 PREAMBLE_SHORT = air.SHORT_LEN * air.SHORT_REPEATS
 PERIOD = air.CP_SHORT + air.FFT_N
@@ -72,7 +71,6 @@ class Case:
     abort_on: tuple = None
     reopen_on: tuple = None
     refall_after: int = None
-    refall_optional: bool = False
     compare_positions: bool = True
 
 
@@ -134,13 +132,9 @@ CASES += [Case(f"abort_in_old_ls2_reopen_at_once_{name}", paths=[(0, 0.7), (5, 1
                abort_on=("energy", "theta1", PERIOD + offset), reopen_after=1, second_at=2560)
           for name, offset in (("first", -16), ("middle", 0), ("last", 16))]
 
-# Fall again as the first search decides
-#
-# The unit may ignore a fall in the cycle of dec_valid or open a search on it, so that case
-# accepts one decision fewer but holds a second decision to the model.
+# Fall again in the cycle of dec_valid, where the unit is idle, and in the cycle after it
 CASES += [
-    Case("refall_in_decision_cycle", paths=[(0, 0.7), (5, 1.0)], nc=16, refall_after=0, second_at=2560,
-         refall_optional=True),
+    Case("refall_in_decision_cycle", paths=[(0, 0.7), (5, 1.0)], nc=16, refall_after=0, second_at=2560),
     Case("refall_after_decision", paths=[(0, 0.7), (5, 1.0)], nc=16, refall_after=1, second_at=2560),
 ]
 
@@ -413,7 +407,7 @@ def build_case(case, num_ant, first_entry):
              (case.pkt << 1) | int(settings.cp_long), settings.nc, settings.backoff,
              settings.search_offset & 0xFFF, settings.search_len, settings.tol, settings.ls2_peak_frac,
              (base_sidx + fall2_index) % SIDX_MOD, (pidx_base + origin) % PIDX_MOD,
-             len(deciding) | (COUNT_OPTIONAL if case.refall_optional else 0)] + decision_table
+             len(deciding)] + decision_table
     assert len(table) == CASE_WORDS
     info = {
         "case": asdict(case),
@@ -575,14 +569,6 @@ def check_decisions(info, row):
     notes = []
     got_all = row["decisions"]
     count_ok = row["count"] == info["decisions"]
-
-    # Accept either reading of a fall in the decision's own cycle, but hold a second decision to the model
-    if case["refall_optional"]:
-        if row["count"] == info["decisions"] - 1:
-            count_ok = True
-            notes.append("the fall in the decision cycle was ignored")
-        elif count_ok:
-            notes.append("the fall in the decision cycle opened a search")
     if not count_ok:
         problems.append(f"{row['count']} decisions, expected {info['decisions']}")
     for k, want in enumerate(info["expected"]):
