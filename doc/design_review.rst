@@ -519,3 +519,24 @@ Faults at the ports
      - Each count loads its value and tests its end from one registered
        copy of the setting.
      - ``test-detect`` ``live_settings_at_count_start``
+   * - 8
+     - A disable while a fine-timing search is open, and an enable after the
+       drain. The next search opened in the cycle in which the metric stream
+       presented the earlier search's check position. Its check and LS2
+       windows still pointed there, because each search showed its
+       registered window start, a cycle old, until it found a position, and
+       the RTL assertion that a window is armed before the stream reaches it
+       stopped the simulation. At the unit's ports a ``fall_valid`` in the
+       cycle of ``dec_valid`` or after ``search_abort`` also found the
+       earlier search's done flags and decided at once.
+     - medium
+     - Each search shows its live window start until it finds a position and
+       clears its found and done flags after any cycle in which it is not
+       armed. The assertion on the check and LS2 windows applies to a search
+       that opened in time.
+     - ``test-timing`` cases ``abort_reopen_on_old_check_0`` to ``_3``,
+       ``abort_in_old_ls2_reopen_at_once_first``, ``_middle`` and ``_last``,
+       ``refall_in_decision_cycle``, ``refall_after_decision``,
+       ``refall_on_wrapped_old_check``, and ``fall_late_288``, ``_291``,
+       ``_296`` and ``_301``, ``test-top-enable-small``
+       ``reenable_after_aborted_search``
