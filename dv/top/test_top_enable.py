@@ -13,8 +13,9 @@ from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, start
 try:
     from ck_model import enable as enabling
     from ck_model import timing
+    from ck_model.seeds import named_rng
 except ImportError:
-    enabling = timing = None
+    enabling = timing = named_rng = None
 
 SHORT = 64
 SHORT_SECTION = 16 * SHORT
@@ -29,6 +30,20 @@ SETTLE_PAIRS = 1200
 # Noise 20 dB below the nominal level between the disable and the next packet
 QUIET_RMS = 512 / 10 / np.sqrt(2)
 
+# Noise 10 dB below the nominal level, at detector settings that trigger and fall on it often
+# (DET0 0x140204 and DET1 0x04800002)
+BUSY_NOISE_RMS = 512 / np.sqrt(2) / 10 ** 0.5
+BUSY_DETECT = {"plateau_frac": 4, "plateau_hold": 2, "confirm_frac": 20, "acc_len": 2, "fall_timeout": 1152}
+
+# Noise of the aborted-search case, its CTRL writes and the sample distance of its two falls.
+# Falls 1,065 samples apart put the metric stream on theta_s + P of the aborted search in the
+# first cycle of the next search, where a stale check window would point.
+ABORT_NOISE = "top/enable-check-window/51"
+ABORT_NOISE_SAMPLES = 6600
+ABORT_DISABLE = 1330
+ABORT_ENABLE = 2655
+ABORT_FALL_GAP = 1065
+
 # Offsets of a full sweep and of the subset that runs in CI
 FULL = os.environ.get("CK_ENABLE_SWEEP", "ci") == "full"
 
@@ -39,6 +54,8 @@ def require_model():
         raise AssertionError("cannot compute expected values: ck_model.enable not importable")
     if timing is None or not hasattr(timing, "fine_timing"):
         raise AssertionError("cannot compute expected values: ck_model.timing not importable")
+    if named_rng is None:
+        raise AssertionError("cannot draw the stimulus: ck_model.seeds not importable")
 
 
 def short_burst(tables, seed):
@@ -349,6 +366,69 @@ async def reenable_search_before_origin(dut):
             wrong.append(f"{address:#05x} reads {reading:#x}, model {value:#x}")
     assert not wrong, f"{what}: decision results differ: " + "; ".join(wrong)
     dut._log.info(f"{what}: theta1, theta2, estimate and reason as the model")
+
+
+def busy_noise(name, count):
+    """Quantized white noise, the same on every antenna, then a silence that holds the last decision."""
+    parts = named_rng(name).standard_normal((2, count)) * BUSY_NOISE_RMS
+    row = tp.channel.quantize(parts[0] + 1j * parts[1])
+    return np.concatenate([np.array([row] * NUM_ANT), zeros(DRAIN)], axis=1)
+
+
+def busy_config():
+    config = tp.reset_config(8)
+    for name, value in BUSY_DETECT.items():
+        setattr(config.detect, name, value)
+    return config
+
+
+@cocotb.test()
+async def reenable_after_aborted_search(dut):
+    """ENABLE cleared while a fine-timing search is open on noise and set after the drain, the next search opening
+    with the metric stream on theta_s + P of the aborted one: strobes, counters and the next decision as the model."""
+    what = "re-enable after an aborted search"
+    require_model()
+    tables = model_tables()
+    config = busy_config()
+    samples = busy_noise(ABORT_NOISE, ABORT_NOISE_SAMPLES)
+    writes = [(ABORT_DISABLE, 0), (ABORT_ENABLE, REGS.CTRL_ENABLE)]
+    hold = config.detect.plateau_hold
+
+    # Check that the disable falls inside a search of the undisturbed capture
+    clean = model(samples, tables, config, [])
+    aborted = [p for p in clean.packets
+               if enabling.leave_cycle("fall_valid", p.fall, hold) < ABORT_DISABLE < p.decided]
+    assert len(aborted) == 1, f"{what}: no search of the model is open at cycle {ABORT_DISABLE}"
+    first = aborted[0].fall
+    theta_s = first + config.timing.search_offset
+
+    # Check that the next search opens on a fall at the gap, counted in sample cycles, and reaches a decision
+    expected = model(samples, tables, config, writes)
+    skipped = 2 * (ABORT_ENABLE - ABORT_DISABLE)
+    later = [p for p in expected.packets if p.fall >= 2 * (ABORT_ENABLE + 1)]
+    assert later and later[0].decided is not None, f"{what}: the model opens no search after the resume"
+    second = later[0].fall - skipped
+    assert all(p.fall != first for p in expected.packets), f"{what}: the model decides the aborted search"
+    assert second - first == ABORT_FALL_GAP, (
+        f"{what}: falls at samples {first} and {second}, {second - first} apart, not {ABORT_FALL_GAP}")
+    following = later[0]
+    assert following.decision.reason != timing.REASON_LATE, f"{what}: the model opens the next search late"
+    assert [p for p in expected.packets if p.decided is not None][-1] is following, (
+        f"{what}: the model decides again after the next search")
+    dut._log.info(f"{what}: fall at sample {first} opens a search from theta_s {theta_s}, aborted; next fall at "
+                  f"sample {second}, {theta_s + config.period} = theta_s + P on the stream; {following.decision}")
+
+    await run_case(dut, tables, config, samples, writes, what, 1)
+
+    # Compare the next search's decision registers with the model
+    apb = Apb(dut)
+    wrong = []
+    for address, value in decision_words(following.decision).items():
+        reading = await apb.read_ok(address)
+        if reading != value:
+            wrong.append(f"{address:#05x} reads {reading:#x}, model {value:#x}")
+    assert not wrong, f"{what}: decision results differ: " + "; ".join(wrong)
+    dut._log.info(f"{what}: theta1, theta2, estimate and reason of the next search as the model")
 
 
 def offsets(ci, full):
