@@ -7,7 +7,8 @@ import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import top_packets as tp
-from top_checks import BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, collect_beats, configure, model_tables
+from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, collect_beats, configure, model_tables,
+                        table_words)
 from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, start
 
 try:
@@ -502,3 +503,106 @@ async def sweep_disable_across_window(dut):
     dut._log.info(f"data symbol 0 issued in cycle {issue}, its beats arrive from cycle {arrival} to {committed}")
     await sweep(dut, tables, config, [packet] * len(disables), [(w, w + 2) for w in disables], length,
                 "disable across a window in flight")
+
+
+MOVED_PILOT = 8
+
+
+def output_cycle(window):
+    """Cycle in which a window's first FFT pair reaches the bin store, from the model's latencies."""
+    return window.issue + tp.rx.WINDOW_LATENCY + tp.rx.fft.LATENCY
+
+
+async def write_word(dut, origin, cycle, address, value, what):
+    """Write one register with its access phase in an exact model cycle."""
+    target = origin + cycle
+    await FallingEdge(dut.clk)
+    assert int(dut.cycle.value) < target - 1, f"testbench: {what}: write at {cycle} placed too late"
+    while int(dut.cycle.value) < target - 1:
+        await FallingEdge(dut.clk)
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 1
+    dut.paddr.value = address
+    dut.pwdata.value = value
+    dut.pstrb.value = 0xF
+    dut.pprot.value = 0
+    await FallingEdge(dut.clk)
+    assert int(dut.cycle.value) == target, f"testbench: {what}: access phase missed cycle {cycle}"
+    dut.penable.value = 1
+    await Timer(1, unit="ps")
+    assert int(dut.pready.value) == 1 and int(dut.pslverr.value) == 0, f"{what}: write {address:#05x} refused"
+    await FallingEdge(dut.clk)
+    dut.penable.value = 0
+    dut.psel.value = 0
+
+
+@cocotb.test()
+async def pilot_table_rewrite_in_drain(dut):
+    """ENABLE cleared as data symbol 1's first FFT pair reaches the bin store, pilot 8 moved from bin 12 to 13 as
+    that symbol's bin 12 is stored, moved back after the drain, then ENABLE set and a second packet as the model."""
+    what = "pilot table rewritten in the drain"
+    tables = model_tables()
+    config = tp.reset_config(4)
+    first = packet_head(tables, config, "top/enable-pilot-drain")
+    clean = model(first, tables, config, []).packets[0]
+    window = clean.windows[3]
+    assert window.kind == "data" and window.index == 1, f"{what}: the model's fourth window is {window}"
+
+    # Place the disable and the move on the bin store's cycles
+    # The cycles come from the model's FFT latency and output order, because the ports show neither.
+    w = output_cycle(window)
+    order = list(tp.rx.fft.bitrev(np.arange(tp.rx.fft.LANE_N), 8))
+    pilot_bin = int(tables.pilot_bins[MOVED_PILOT]) % 512
+    moved_bin = pilot_bin + 1
+    assert not tables.pilot_mask[moved_bin] and order.index(moved_bin) > order.index(pilot_bin), (
+        f"{what}: bin {moved_bin} is a pilot or leaves the FFT before bin {pilot_bin}")
+    move = w + order.index(pilot_bin)
+    restore = w + DRAIN + 16
+    enable_at = restore + 4
+    original = table_words(tables)[REGS.REG_PILOT(MOVED_PILOT)]
+    moved = original & ~REGS.PILOT_BIN_MASK | moved_bin
+
+    # Send the second packet once the receiver searches again
+    second = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/enable-pilot-drain", packet=2, lead=0,
+                                       tail=600, snr_db=30.0, profile="awgn"))
+    gap = enable_at + 100 - first.shape[1] // 2
+    samples = np.concatenate([first, zeros(gap), second], axis=1)
+    writes = [(w, 0), (enable_at, REGS.CTRL_ENABLE)]
+    expected = model(samples, tables, config, writes)
+    later = expected.packets[-1]
+    assert len(expected.packets) == 2 and later.decision.ok and len(later.windows) == config.num_data + 2, (
+        f"{what}: the model did not receive the second packet whole")
+    want = [beat for _, beat in expected.stream]
+    dut._log.info(f"{what}: disable at {w}, move at {move}, restore at {restore}, enable at {enable_at}, "
+                  f"model strobes {expected.strobes}, {len(want)} beats")
+
+    # Disable, move the pilot in the drain, restore it and enable again
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    runner = Runner(dut, what)
+    valid, pairs = tp.stimulus(samples, BUILD_MASK)
+    run_id = await runner.run((valid, pairs))
+    origin = runner.start_cycle(run_id) + 1
+    await write_ctrl(dut, origin, [writes[0]], what)
+    await write_word(dut, origin, move, REGS.REG_PILOT(MOVED_PILOT), moved, what)
+    dut._log.info(f"{what}: pilot {MOVED_PILOT} moved to bin {moved_bin}")
+    await write_word(dut, origin, restore, REGS.REG_PILOT(MOVED_PILOT), original, what)
+    dut._log.info(f"{what}: pilot {MOVED_PILOT} back on bin {pilot_bin}")
+    await write_ctrl(dut, origin, [writes[1]], what)
+
+    # Compare the stream, strobes, counters, STATE and results
+    await collect_beats(dut, runner, run_id, want, len(valid), what)
+    while int(dut.cycle.value) < origin + len(valid) + QUIET_CYCLES:
+        await ClockCycles(dut.clk, 64)
+    seen = port_strobes(runner, run_id, origin)
+    assert seen == expected.strobes, f"{what}: strobes {seen}, model {expected.strobes}"
+    await check_counters(apb, expected, what, 1)
+    wrong = []
+    for address, value in tp.result_registers(later, config).items():
+        reading = await apb.read_ok(address)
+        if reading != value:
+            wrong.append(f"{address:#05x} reads {reading:#x}, model {value:#x}")
+    assert not wrong, f"{what}: results differ: " + "; ".join(wrong)
+    await check_assertions(dut)
+    dut._log.info(f"{what}: {len(seen)} strobes, {len(want)} beats, counters, STATE and results as the model")

@@ -273,6 +273,13 @@ also in `dv/known_failures.txt`.
   holds, so a packet whose short section passes within that time after a
   disable is not received (doc/interface.rst, Enable; `make
   test-top-enable-small`).
+- A pilot table write in the drain after a disable is accepted, as the
+  interface specification allows, but the bin store and the pilot tracker
+  still read the table while they finish the issued windows. A pilot moved
+  to a later bin of the FFT's output order while a data symbol is stored
+  gives that symbol 17 pilots, the tracker's pilot count stays one off
+  (only reset clears it), and every beat of the next packet differs from
+  the model (`make test-top-enable-small`, `pilot_table_rewrite_in_drain`).
 - The reference model of a packet whose windows a later packet's decision
   holds updates that packet's corrections only after the later search has
   read its samples, and `rx.acquire` fails on an acquisition in the last
