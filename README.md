@@ -279,7 +279,9 @@ also in `dv/known_failures.txt`.
   to a later bin of the FFT's output order while a data symbol is stored
   gives that symbol 17 pilots, the tracker's pilot count stays one off
   (only reset clears it), and every beat of the next packet differs from
-  the model (`make test-top-enable-small`, `pilot_table_rewrite_in_drain`).
+  the model. The case fails the RTL's own assertions, which fail its run
+  whatever the known-failures list says, so it runs alone outside CI (`make
+  test-top-pilot-drain-small`).
 - The reference model of a packet whose windows a later packet's decision
   holds updates that packet's corrections only after the later search has
   read its samples, and `rx.acquire` fails on an acquisition in the last
