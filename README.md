@@ -192,14 +192,14 @@ names an earlier RTL.
 | FFT error against NumPy, -12 dBFS symbols, schedule 0x155 | within the schedule's bound | 1.7 LSB against 16.2 | RTL | `make test-fft` |
 | Symbol buffer stall without a drop, CP 64 and CP 128 | doc/interface.rst | 374 and 438 cycles from any start, one more drops | RTL, both builds | `make test-top-stall-small` and the `-large` stall targets |
 | Alignment overrun: a CP 64 packet at the worst accepted settings, 300 ppm, every slip holding an issue, then a 3-symbol packet | cut before an overwrite, next packet received | cut after 110 early slips with 668 data symbols delivered and the early end on the last beat, `ALIGN_OVERRUN`, counter 6 and the next packet identical to the model | RTL | `make test-top-overrun-full-small` |
-| Random packet sequences with settings committed between packets | every beat, strobe, counter and result register identical to the model | on the RTL of this release, 40 one-antenna seeds (139 decided packets, 82,176 beats) under Verilator and 8 four-antenna seeds (28 decided packets, 14,592 beats) in the simulator identical; on the RTL before it, 276 one-antenna and 17 four-antenna seeds identical, and seed `long-small-7-3` found a trigger and its false trigger in one pair, fixed in the sequencer and kept as a named case (`make test-top-random-cases-small`) | RTL | `make test-top-random-full-verilator`, `make test-top-random-full-large-1` and `-2`, part of `make test-top-random-full` |
+| Random packet sequences with settings committed between packets | every beat, strobe, counter and result register identical to the model | on the RTL of this release, 40 one-antenna seeds (139 decided packets, 82,176 beats) under Verilator and 8 four-antenna seeds (28 decided packets, 14,592 beats) in the simulator identical; on earlier RTL, 276 one-antenna and 17 four-antenna seeds identical, and seed `long-small-7-3` found a trigger and its false trigger in one pair, fixed in the sequencer and kept as a named case (`make test-top-random-cases-small`) | RTL | `make test-top-random-full-verilator`, `make test-top-random-full-large-1` and `-2`, part of `make test-top-random-full` |
 | Line and branch coverage and cover points | 90%, 90%, every point hit or waived | 98.1% and 94.8%, 40 tests under Verilator; cover points 73 of 75 hit, 2 waived | RTL | `make ci` (`coverage-rtl` and `coverage-points`) |
-| Synthesis, slow corner, 575 MHz, small build, current RTL | no negative slack | 618,917 cells, 100,527.4 um2; every endpoint meets, worst unit fine timing at +98.6 ps | netlist | `make synth SYNTH_BUILDS=small` |
-| Synthesis, slow corner, 575 MHz, large build, current RTL | no negative slack | 1,825,236 cells, 292,177.9 um2; every endpoint meets, worst unit the FFT at +45.9 ps | netlist | `make synth SYNTH_BUILDS=large` |
-| Layout of the small build, slow (WC) and fast (BC) corners, current RTL, data ports timed against the clock at the block's registers with 350 ps maximum and 50 ps minimum external delay, no drive or load modelled (interface specification, Clock and reset), `rst_n` against the `clk` port | every net routed, no DRC violation, no negative setup or hold slack | die 452.28 x 452.28 um, 671,905 cells and 22 macros, 105,977 um2, 53%; 0 DRC violations, 0 nets without wires; extracted WC setup +44.7, hold +41.3, recovery +44.7, removal +492.9 ps; BC setup +556.9, hold +11.4, recovery +740.9, removal +206.0 ps | layout | `make pnr` |
-| Small build's synthesized and routed netlists proved equal to its RTL, whole, current RTL | both proved | both equivalent, 218 s and 234 s, 22 macros compared at their pins | layout | `make equiv-top` |
-| Units of the small build laid out alone, both netlists proved | as for the large build | 15 of 15 units pass (0 DRC, no negative slack, both proofs), lowest BC hold +9.7 ps (detector); the detector, sequencer, derotator and fine timing (225,600 cells, WC setup +264.5, BC hold +13.2 ps, proofs 447 s and 381 s) were laid out and proved on the RTL of this release, the other units are unchanged since their runs | layout | `make pnr-units PNR_BUILD=small` |
-| Units of the large build laid out alone on the current RTL, from one `syn/config.mk` and SDC, both netlists of each proved equal to its RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, both proofs | 15 of 15 units pass, each 0 DRC with both proofs equivalent; worst WC hold +19.5 ps (detector), worst BC hold +9.1 ps (estimator); per unit below. The detector, sequencer and derotator were laid out and proved again on the RTL of this release, the other twelve units are unchanged since their runs | layout | `make pnr-units PNR_BUILD=large` |
+| Synthesis, slow corner, 575 MHz, small build, current RTL | no negative slack | 619,512 cells, 100,587.9 um2; every endpoint meets, worst unit the pilot tracker at +44.6 ps | netlist | `make synth SYNTH_BUILDS=small` |
+| Synthesis, slow corner, 575 MHz, large build, current RTL | no negative slack | 1,829,624 cells, 292,548.6 um2; every endpoint meets, worst unit the pilot tracker at +61.9 ps | netlist | `make synth SYNTH_BUILDS=large` |
+| Layout of the small build, slow (WC) and fast (BC) corners, current RTL, data ports timed against the clock at the block's registers with 350 ps maximum and 50 ps minimum external delay, no drive or load modelled (interface specification, Clock and reset), `rst_n` against the `clk` port | every net routed, no DRC violation, no negative setup or hold slack | die 452.41 x 452.41 um, 672,712 cells and 22 macros, 106,135 um2, 53%; 0 DRC violations, 0 nets without wires; extracted WC setup +151.7, hold +34.8, recovery +151.7, removal +506.3 ps; BC setup +568.8, hold +0.9, recovery +802.1, removal +225.2 ps | layout | `make pnr` |
+| Small build's synthesized and routed netlists proved equal to its RTL, whole, current RTL | both proved | both equivalent, 490 s and 466 s, 22 macros compared at their pins | layout | `make equiv-top` |
+| Units of the small build laid out alone, both netlists proved | as for the large build | 15 of 15 units pass (0 DRC, no negative slack, both proofs), lowest BC hold +9.7 ps (detector); fine timing (218,068 cells, WC setup +285.7, BC hold +12.8 ps, proofs 169 s and 209 s) was laid out and proved on the RTL of this release, the other units are unchanged since their runs | layout | `make pnr-units PNR_BUILD=small` |
+| Units of the large build laid out alone on the current RTL, from one `syn/config.mk` and SDC, both netlists of each proved equal to its RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, both proofs | 15 of 15 units pass, each 0 DRC with both proofs equivalent; worst WC hold +19.5 ps (detector), worst BC hold +7.2 ps (fine timing); per unit below. Fine timing was laid out and proved on the RTL of this release (proofs 1,240 s and 1,125 s), the other fourteen units are unchanged since their runs | layout | `make pnr-units PNR_BUILD=large` |
 | Synthesized small netlist, single packet test, current RTL | every beat identical to the model | 576 of 576 beats identical, results and strobes match | netlist | `make gate-test` |
 | Synthesized small netlist started from unknown values, current RTL | every control output known and idle after reset | 0 unknown and 0 active samples through 16 reset cycles and 64 idle cycles | netlist | `make gate-reset` |
 | `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 11.4 minutes and 84.9 minutes of CPU on this 8-core machine with nothing else running (test-ci 25.6, coverage-rtl 22.9, formal 18.5, mutants 13.1, lint 4.6, elab 0.2); 892 checks passed, 0 failed, 0 known. A run with the target measurements beside it took 16.1 minutes and 101.3 minutes of CPU | CI | `make ci` |
@@ -227,7 +227,7 @@ for all four.
 | equalize | 88,554 | 241.53 | 271.8 / 45.4 | 893.5 / 10.4 | 1043.6 / 205.2 | 1213.7 / 101.0 |
 | chest (8 RAMs) | 309,047 | 453.51 | 197.0 / 29.7 | 645.0 / 9.1 | 554.4 / 290.9 | 974.7 / 135.4 |
 | detect | 302,160 | 473.39 | 273.0 / 19.5 | 584.1 / 11.6 | 285.4 / 359.4 | 847.3 / 172.5 |
-| timing | 771,934 | 739.34 | 224.3 / 27.0 | 608.1 / 12.7 | 334.4 / 551.6 | 885.1 / 235.6 |
+| timing | 774,202 | 739.37 | 193.6 / 39.0 | 559.7 / 7.2 | 193.6 / 441.5 | 834.8 / 180.1 |
 
 ## Known issues
 
@@ -292,6 +292,14 @@ also in `dv/known_failures.txt`.
   correction's landing, where the model keeps the new increment. The
   detector's re-arm rule makes the case unreachable by reasoning; no test
   reaches it.
+- The fine-timing unit's energy sum can still pass one or two S values of a
+  finished search to a search that opens in the first idle cycles after an
+  abort or a decision. Only a search that opens late has them inside its
+  window, and its decision is `LATE`, whose positions carry no meaning.
+  From the block's ports a new search opens at least 22 cycles after a
+  decision and 1,024 cycles after an abort, so the receiver never shows
+  it. It was seen on the unit's energy stream in a scratch run; no project
+  test shows it.
 - An NCO correction or a slip lands six windows after the window it was
   measured on. A packet with five or fewer data symbols therefore gets no
   long-pair frequency correction, and the tracker's corrections start later
@@ -320,9 +328,11 @@ also in `dv/known_failures.txt`.
   both cores busy, an estimate and not a measurement. On a loaded machine
   the same run took 101 minutes of CPU, within 20 minutes of the 120-minute
   budget.
-- The small build's fast-corner hold margin is +11.4 ps (`make pnr`), and
-  each layout figure comes from one run. A larger hold repair margin would
-  widen it, but every unit layout would have to be rerun with it.
+- The small build's fast-corner hold slack is +0.9 ps beyond the 20 ps hold
+  uncertainty (`make pnr`), on the write data from the derotator into an
+  alignment buffer RAM, and each layout figure comes from one run. A larger
+  hold repair margin would widen it, but every unit layout would have to be
+  rerun with it.
 - A whole-build proof needs about 12 GB of memory; two tries on a
   loaded machine were stopped by the kernel's memory limit and gave no
   answer.
@@ -330,10 +340,6 @@ also in `dv/known_failures.txt`.
   It is 67 cells, 11 of them registers (`make synth-glue PNR_BUILD=large`),
   its paths start and end in units whose own layouts time them through their
   port delays, and laying it out alone would need an abstract of every unit.
-- The fine-timing unit's two proofs were rerun with the proof script on the
-  netlists of its layout after the kernel's memory limit stopped the first
-  try inside `make pnr-units`; a clean `make equiv-timing PNR_BUILD=large`
-  needs about 10 GB of memory and was not rerun.
 - `make pnr` merges the GDS (`6_final.gds`) from the ASAP7 cell layouts, but
   the RAM macros are empty cells in it, because the platform's RAMs have
   abstracts only, and the flow's KLayout DRC of the merged GDS was not run
