@@ -202,7 +202,7 @@ names an earlier RTL.
 | Units of the large build laid out alone on the current RTL, from one `syn/config.mk` and SDC, both netlists of each proved equal to its RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, both proofs | 15 of 15 units pass, each 0 DRC with both proofs equivalent; worst WC hold +19.5 ps (detector), worst BC hold +7.2 ps (fine timing); per unit below. Fine timing was laid out and proved on the RTL of this release (proofs 1,240 s and 1,125 s), the other fourteen units are unchanged since their runs | layout | `make pnr-units PNR_BUILD=large` |
 | Synthesized small netlist, single packet test, current RTL | every beat identical to the model | 576 of 576 beats identical, results and strobes match | netlist | `make gate-test` |
 | Synthesized small netlist started from unknown values, current RTL | every control output known and idle after reset | 0 unknown and 0 active samples through 16 reset cycles and 64 idle cycles | netlist | `make gate-reset` |
-| `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 11.4 minutes and 84.9 minutes of CPU on this 8-core machine with nothing else running (test-ci 25.6, coverage-rtl 22.9, formal 18.5, mutants 13.1, lint 4.6, elab 0.2); 892 checks passed, 0 failed, 0 known. A run with the target measurements beside it took 16.1 minutes and 101.3 minutes of CPU | CI | `make ci` |
+| `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 28.1 minutes and 190.6 minutes of CPU on this 8-core machine with nothing else running (test-ci 55.5, formal 51.5, coverage-rtl 48.8, mutants 27.5, lint 6.8, elab 0.5); 907 checks passed, 0 failed, 0 known. Misses the CPU budget (known issues) | CI | `make ci` |
 
 Units of the large build laid out alone (`make equiv-<unit> PNR_BUILD=large`,
 run through `make pnr-units PNR_BUILD=large`). Slack in ps as the layout
@@ -323,11 +323,13 @@ also in `dv/known_failures.txt`.
   disable, reset, stall, gap and slip tests run in `make
   test-top-large-repeats` outside CI, and the four-antenna top does not run
   under Verilator because its model takes over 2,000 s of CPU to build.
-- `make ci` has not been run on a 2-core machine. Its 85 minutes of CPU on
-  a quiet 8-core machine suggest about 45 minutes there if the steps keep
-  both cores busy, an estimate and not a measurement. On a loaded machine
-  the same run took 101 minutes of CPU, within 20 minutes of the 120-minute
-  budget.
+- `make ci` took 190.6 minutes of CPU on a quiet 8-core machine, over the
+  120-minute budget. Its formal step, whose proofs and RTL have not
+  changed since an earlier run that took 84.9 minutes of CPU in all, took
+  51.5 minutes against 18.5 there, so most of the rise is the machine's
+  speed, but the budget is not met as measured. `make ci` has not been
+  run on a 2-core machine, where these figures suggest about 95 minutes,
+  inside CI's two-hour limit, an estimate and not a measurement.
 - The small build's fast-corner hold slack is +0.9 ps beyond the 20 ps hold
   uncertainty (`make pnr`), on the write data from the derotator into an
   alignment buffer RAM, and each layout figure comes from one run. A larger
