@@ -603,20 +603,22 @@ def check_decisions(info, row):
                 problems.append(f"{label}theta1 {want['theta1']} theta2 {want['theta2']}, "
                                 f"first path {first}")
         if case["isi_free"]:
-            early = (first - case["cp"] + info["spread"] - want["start"]) % SIDX_MOD
-            late = (want["start"] - first) % SIDX_MOD
-            if not ((early == 0 or early >= 0x8000) and (late == 0 or late >= 0x8000)):
+            if not inside_prefix(want["start"], first, case["cp"], info["spread"]):
                 problems.append(f"{label}start {want['start']} outside the ISI-free prefix before {first}")
     return problems, notes
+
+
+def inside_prefix(start, first, cp, spread):
+    """Whether a window start lies in the ISI-free prefix before the first path, modulo 2^16."""
+    early = (first - cp + spread - start) % SIDX_MOD
+    late = (start - first) % SIDX_MOD
+    return (early == 0 or early >= 0x8000) and (late == 0 or late >= 0x8000)
 
 
 def indoor_inside(info):
     """Whether an indoor packet synchronized with its window in the ISI-free prefix."""
     want = info["expected"][0]
-    first = info["first_paths"][0]
-    early = (first - info["case"]["cp"] + info["spread"] - want["start"]) % SIDX_MOD
-    late = (want["start"] - first) % SIDX_MOD
-    return want["ok"] and (early == 0 or early >= 0x8000) and (late == 0 or late >= 0x8000)
+    return want["ok"] and inside_prefix(want["start"], info["first_paths"][0], info["case"]["cp"], info["spread"])
 
 
 def check(out_dir):
