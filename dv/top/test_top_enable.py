@@ -106,9 +106,10 @@ def fall_cycles(result, config):
     return [enabling.leave_cycle(kind, sample, hold) for kind, sample in result.events if kind == "fall_valid"]
 
 
-async def write_ctrl(dut, origin, writes, what):
-    """Write CTRL with each access phase in an exact model cycle; writes two or more cycles apart."""
-    dut._log.info(f"{what}: CTRL writes at model cycles {writes}")
+async def write_ctrl(dut, origin, writes, what, address=REGS.REG_CTRL):
+    """Write CTRL, or the register given, with each access phase in an exact model cycle; writes two or more
+    cycles apart."""
+    dut._log.info(f"{what}: writes to {address:#05x} at model cycles {writes}")
     selected = False
     await FallingEdge(dut.clk)
     for n, (cycle, value) in enumerate(writes):
@@ -120,7 +121,7 @@ async def write_ctrl(dut, origin, writes, what):
             dut.psel.value = 1
             dut.penable.value = 0
             dut.pwrite.value = 1
-            dut.paddr.value = REGS.REG_CTRL
+            dut.paddr.value = address
             dut.pstrb.value = 0xF
             dut.pprot.value = 0
         dut.pwdata.value = value
@@ -128,7 +129,7 @@ async def write_ctrl(dut, origin, writes, what):
         assert int(dut.cycle.value) == target, f"testbench: {what}: access phase missed cycle {cycle}"
         dut.penable.value = 1
         await Timer(1, unit="ps")
-        assert int(dut.pready.value) == 1 and int(dut.pslverr.value) == 0, f"{what}: CTRL write refused"
+        assert int(dut.pready.value) == 1 and int(dut.pslverr.value) == 0, f"{what}: write {address:#05x} refused"
         await FallingEdge(dut.clk)
 
         # Start the next write's setup phase at once when it follows two cycles later
@@ -172,6 +173,33 @@ async def decision_view(apb):
     return view
 
 
+async def check_registers(apb, words, what, label):
+    """Read each register and compare it with the model's word."""
+    wrong = []
+    for address, value in words.items():
+        reading = await apb.read_ok(address)
+        if reading != value:
+            wrong.append(f"{address:#05x} reads {reading:#x}, model {value:#x}")
+    assert not wrong, f"{what}: {label} differ: " + "; ".join(wrong)
+
+
+async def check_run(dut, apb, runner, run_id, origin, cycles, expected, config, what, final_state, received):
+    """Compare a run's beats, gain strobes, counters, STATE and a received packet's results with the model."""
+    want = [beat for _, beat in expected.stream]
+    await collect_beats(dut, runner, run_id, want, cycles, what)
+    while int(dut.cycle.value) < origin + cycles + QUIET_CYCLES:
+        await ClockCycles(dut.clk, 64)
+
+    # Compare the gain strobes with their cycles
+    seen = port_strobes(runner, run_id, origin)
+    assert seen == expected.strobes, f"{what}: strobes {seen}, model {expected.strobes}"
+    await check_counters(apb, expected, what, final_state)
+    if received is not None:
+        await check_registers(apb, tp.result_registers(received, config), what, "results")
+    await check_assertions(dut)
+    dut._log.info(f"{what}: {len(seen)} strobes, {len(want)} beats, counters and STATE as the model")
+
+
 async def run_case(dut, tables, config, samples, writes, what, final_state, results=True, unchanged_until=None):
     """Stream a capture with CTRL writes in exact cycles and compare strobes, beats, counters and STATE.
 
@@ -197,24 +225,9 @@ async def run_case(dut, tables, config, samples, writes, what, final_state, resu
         moved = [f"{address:#05x} {before[address]:#x} -> {after[address]:#x}" for address in before
                  if before[address] != after[address]]
         assert not moved, f"{what}: registers changed with no decision in the model: " + "; ".join(moved)
-    await collect_beats(dut, runner, run_id, want, len(valid), what)
-    while int(dut.cycle.value) < origin + len(valid) + QUIET_CYCLES:
-        await ClockCycles(dut.clk, 64)
-
-    # Compare the gain strobes with their cycles
-    seen = port_strobes(runner, run_id, origin)
-    assert seen == expected.strobes, f"{what}: strobes {seen}, model {expected.strobes}"
-    await check_counters(apb, expected, what, final_state)
-    if results and any(p.decision.ok and p.rearm is not None for p in expected.packets):
-        last = [p for p in expected.packets if p.decision.ok and p.rearm is not None][-1]
-        wrong = []
-        for address, value in tp.result_registers(last, config).items():
-            reading = await apb.read_ok(address)
-            if reading != value:
-                wrong.append(f"{address:#05x} reads {reading:#x}, model {value:#x}")
-        assert not wrong, f"{what}: results differ: " + "; ".join(wrong)
-    await check_assertions(dut)
-    dut._log.info(f"{what}: {len(seen)} strobes, {len(want)} beats, counters and STATE as the model")
+    received = [p for p in expected.packets if p.decision.ok and p.rearm is not None]
+    last = received[-1] if results and received else None
+    await check_run(dut, apb, runner, run_id, origin, len(valid), expected, config, what, final_state, last)
     return expected
 
 
@@ -359,13 +372,7 @@ async def reenable_search_before_origin(dut):
     await run_case(dut, tables, config, samples, writes, what, 1, results=False)
 
     # Compare the second decision's result registers with the model
-    apb = Apb(dut)
-    wrong = []
-    for address, value in want.items():
-        reading = await apb.read_ok(address)
-        if reading != value:
-            wrong.append(f"{address:#05x} reads {reading:#x}, model {value:#x}")
-    assert not wrong, f"{what}: decision results differ: " + "; ".join(wrong)
+    await check_registers(Apb(dut), want, what, "decision results")
     dut._log.info(f"{what}: theta1, theta2, estimate and reason as the model")
 
 
@@ -422,13 +429,7 @@ async def reenable_after_aborted_search(dut):
     await run_case(dut, tables, config, samples, writes, what, 1)
 
     # Compare the next search's decision registers with the model
-    apb = Apb(dut)
-    wrong = []
-    for address, value in decision_words(following.decision).items():
-        reading = await apb.read_ok(address)
-        if reading != value:
-            wrong.append(f"{address:#05x} reads {reading:#x}, model {value:#x}")
-    assert not wrong, f"{what}: decision results differ: " + "; ".join(wrong)
+    await check_registers(Apb(dut), decision_words(following.decision), what, "decision results")
     dut._log.info(f"{what}: theta1, theta2, estimate and reason of the next search as the model")
 
 
@@ -513,30 +514,6 @@ def output_cycle(window):
     return window.issue + tp.rx.WINDOW_LATENCY + tp.rx.fft.LATENCY
 
 
-async def write_word(dut, origin, cycle, address, value, what):
-    """Write one register with its access phase in an exact model cycle."""
-    target = origin + cycle
-    await FallingEdge(dut.clk)
-    assert int(dut.cycle.value) < target - 1, f"testbench: {what}: write at {cycle} placed too late"
-    while int(dut.cycle.value) < target - 1:
-        await FallingEdge(dut.clk)
-    dut.psel.value = 1
-    dut.penable.value = 0
-    dut.pwrite.value = 1
-    dut.paddr.value = address
-    dut.pwdata.value = value
-    dut.pstrb.value = 0xF
-    dut.pprot.value = 0
-    await FallingEdge(dut.clk)
-    assert int(dut.cycle.value) == target, f"testbench: {what}: access phase missed cycle {cycle}"
-    dut.penable.value = 1
-    await Timer(1, unit="ps")
-    assert int(dut.pready.value) == 1 and int(dut.pslverr.value) == 0, f"{what}: write {address:#05x} refused"
-    await FallingEdge(dut.clk)
-    dut.penable.value = 0
-    dut.psel.value = 0
-
-
 @cocotb.test()
 async def pilot_table_rewrite_in_drain(dut):
     """ENABLE cleared as data symbol 1's first FFT pair reaches the bin store, pilot 8 moved from bin 12 to 13 as
@@ -585,24 +562,11 @@ async def pilot_table_rewrite_in_drain(dut):
     run_id = await runner.run((valid, pairs))
     origin = runner.start_cycle(run_id) + 1
     await write_ctrl(dut, origin, [writes[0]], what)
-    await write_word(dut, origin, move, REGS.REG_PILOT(MOVED_PILOT), moved, what)
+    await write_ctrl(dut, origin, [(move, moved)], what, REGS.REG_PILOT(MOVED_PILOT))
     dut._log.info(f"{what}: pilot {MOVED_PILOT} moved to bin {moved_bin}")
-    await write_word(dut, origin, restore, REGS.REG_PILOT(MOVED_PILOT), original, what)
+    await write_ctrl(dut, origin, [(restore, original)], what, REGS.REG_PILOT(MOVED_PILOT))
     dut._log.info(f"{what}: pilot {MOVED_PILOT} back on bin {pilot_bin}")
     await write_ctrl(dut, origin, [writes[1]], what)
 
     # Compare the stream, strobes, counters, STATE and results
-    await collect_beats(dut, runner, run_id, want, len(valid), what)
-    while int(dut.cycle.value) < origin + len(valid) + QUIET_CYCLES:
-        await ClockCycles(dut.clk, 64)
-    seen = port_strobes(runner, run_id, origin)
-    assert seen == expected.strobes, f"{what}: strobes {seen}, model {expected.strobes}"
-    await check_counters(apb, expected, what, 1)
-    wrong = []
-    for address, value in tp.result_registers(later, config).items():
-        reading = await apb.read_ok(address)
-        if reading != value:
-            wrong.append(f"{address:#05x} reads {reading:#x}, model {value:#x}")
-    assert not wrong, f"{what}: results differ: " + "; ".join(wrong)
-    await check_assertions(dut)
-    dut._log.info(f"{what}: {len(seen)} strobes, {len(want)} beats, counters, STATE and results as the model")
+    await check_run(dut, apb, runner, run_id, origin, len(valid), expected, config, what, 1, later)
