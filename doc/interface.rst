@@ -300,7 +300,8 @@ APB4 behaviour
 
 Every access completes with ``pready`` high in its access phase (no wait
 states). ``pslverr`` is set for an unmapped address, for a write to a table
-while the receiver is enabled, and for a write to a read-only register. A
+while ``ENABLE`` is set or while the receiver drains after ``ENABLE`` is
+cleared, and for a write to a read-only register. A
 write with ``pslverr`` changes nothing. ``pstrb`` selects the bytes that a
 write changes. ``pprot`` is ignored.
 
@@ -346,7 +347,10 @@ and the equalizer, which takes at most about 870 cycles. The receiver
 therefore drains for 1,024 cycles. In cycles ``w + 1`` to ``w + 1024``,
 whatever ``ENABLE`` holds, it does not search, the symbol buffer admits no
 beat, no NCO correction or slip is applied, and no result register or status
-bit takes anything from those units. ``STATE`` reads idle. When you set
+bit takes anything from those units. ``STATE`` reads idle. A table write
+in these cycles completes with ``pslverr`` and changes nothing, because the
+units still read the tables. Write the tables from cycle ``w + 1025`` on, or
+repeat a refused write until it completes without ``pslverr``. When you set
 ``ENABLE`` again with a write whose access phase is in cycle ``w'``, the
 detector searches from the first pair presented in or after cycle
 ``max(w' + 1, w + 1024)``, and the symbol buffer admits beats from cycle
@@ -394,6 +398,10 @@ Errors
    * - Invalid staged set at commit, or invalid tables at enable
      - refused, previous state kept
      - sticky ``CFG_ERR``
+   * - A table write while ``ENABLE`` is set or while the receiver drains
+       after ``ENABLE`` is cleared
+     - refused, the table unchanged
+     - ``pslverr``
    * - Slip or NCO correction whose landing window is past the packet's
        last window, or for a packet that has ended
      - discarded
@@ -445,5 +453,6 @@ Requests that meet
    * - An alignment overrun of a packet that the symbol buffer has dropped
      - The stream shows the drop only. ``DROP`` and ``ALIGN_OVERRUN`` are
        both set and both counters count the packet.
-   * - A table write while enabled
-     - Refused with ``pslverr``; the table is unchanged.
+   * - A table write and the units' table reads, while ``ENABLE`` is set
+       or while the receiver drains after ``ENABLE`` is cleared
+     - The write is refused with ``pslverr`` and the table is unchanged.

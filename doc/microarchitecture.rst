@@ -48,9 +48,10 @@ Disable and drain
 
 A fall of ``ENABLE`` starts a drain of ``DRAIN_CYCLES`` (1,024) cycles in the
 top. During it the top holds the sequencer's ``enable`` low, closes the
-symbol buffer and the cut-end unit to beats and masks the status events of
+symbol buffer and the cut-end unit to beats, masks the status events of
 the units below the framer, which finish the windows already issued in that
-time. The sequencer's ``seq_abort`` stops fine timing and the framer and
+time, and has the register file refuse table writes, since those units read
+the tables. The sequencer's ``seq_abort`` stops fine timing and the framer and
 makes the derotator drop its pending correction and slip. The top asserts
 that nothing below the framer is active between the end of a drain and the
 next window.

@@ -22,8 +22,9 @@ Access types:
    * - WO
      - Write only, with the side effect described. Reads return zero.
    * - RWT
-     - Table. Read at any time. A write while ``ENABLE`` is set completes
-       with ``pslverr`` and changes nothing.
+     - Table. Read at any time. A write while ``ENABLE`` is set, or while
+       the receiver drains after ``ENABLE`` is cleared, completes with
+       ``pslverr`` and changes nothing.
 
 Map
 ---

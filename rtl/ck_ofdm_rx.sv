@@ -218,6 +218,7 @@ module ck_ofdm_rx
       .apb_req    (apb_req),
       .apb_rsp    (apb_rsp),
       .status     (status),
+      .draining   (draining),
       .enable     (enable),
       .ctx_next   (ctx_next),
       .det_par    (det_par),

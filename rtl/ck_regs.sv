@@ -13,6 +13,7 @@ module ck_regs
     input  apb_req_t        apb_req,
     output apb_rsp_t        apb_rsp,
     input  ck_status_t      status,
+    input  logic            draining,
     output logic            enable,
     output ck_ctx_t         ctx_next,
     output ck_det_par_t     det_par,
@@ -47,6 +48,7 @@ module ck_regs
 
   // Cross-links between the groups
   logic enable_q;
+  logic tables_locked;
   logic pilots_ok;
   logic cfg_error;
 
@@ -100,12 +102,16 @@ module ck_regs
   );
 
   // Sequence and pilot tables
+  // The units below the framer read the tables while they finish the windows
+  // issued before a disable, so the tables stay locked through the drain.
+  assign tables_locked = enable_q || draining;
+
   ck_regs_tables u_tables (
       .clk           (clk),
       .rst_n         (rst_n),
       .address       (address_q),
       .register_write(register_write),
-      .enable        (enable_q),
+      .locked        (tables_locked),
       .mapped        (tables_mapped),
       .refused       (table_refused),
       .read_data     (tables_read_data),

@@ -8,7 +8,7 @@ module ck_regs_tables
     input  logic                             rst_n,
     input  logic            [APB_ADDR_W-1:0] address,
     input  ck_reg_write_t                    register_write,
-    input  logic                             enable,
+    input  logic                             locked,
     output logic                             mapped,
     output logic                             refused,
     output logic            [APB_DATA_W-1:0] read_data,
@@ -68,9 +68,9 @@ module ck_regs_tables
   assign is_qpsk = address >= ADDR_QPSK_BASE && address < ADDR_QPSK_END;
   assign is_pilot = address >= ADDR_PILOT_BASE && address < ADDR_PILOT_END;
   assign mapped = is_short || is_long || is_qpsk || is_pilot;
-  assign refused = mapped && enable;
+  assign refused = mapped && locked;
 
-  // Write the tables while disabled
+  // Write the tables while unlocked
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       short_q <= '0;
@@ -143,9 +143,9 @@ module ck_regs_tables
   assign pilots_ok   = pilots_ok_q;
 
   // Assertions
-  table_unchanged_while_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) enable && $past(
-      enable
+  table_unchanged_while_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) locked && $past(
+      locked
   ) |-> $stable(
       pilot_q
   ) && $stable(
@@ -155,7 +155,7 @@ module ck_regs_tables
   ) && $stable(
       qpsk_q
   ));
-  no_table_write_while_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) register_write.valid && mapped |-> !enable);
+  no_table_write_while_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) register_write.valid && mapped |-> !locked);
 
 endmodule

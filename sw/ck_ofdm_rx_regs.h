@@ -138,7 +138,7 @@
 #define CK_CNT_SAT(a)             (8u + (a))
 #define CK_REG_CNT(n)             (0x140u + 4u * (n))
 
-/* Tables, writable only while disabled */
+/* Tables, writable only while disabled and not draining */
 #define CK_REG_SHORT_COEF(w)      (0x400u + 4u * (w))
 #define CK_SHORT_COEF_WORDS       8u
 #define CK_REG_LONG_COEF(w)       (0x500u + 4u * (w))
