@@ -455,4 +455,5 @@ Requests that meet
        both set and both counters count the packet.
    * - A table write and the units' table reads, while ``ENABLE`` is set
        or while the receiver drains after ``ENABLE`` is cleared
-     - The write is refused with ``pslverr`` and the table is unchanged.
+     - The write is refused with ``pslverr``, and the units read the table
+       as it was.

@@ -149,7 +149,7 @@ of both halves that ratio is near one, and for white noise it is near 1/32.
 ``Q`` is formed from the table with a registered population count of the
 magnitude bits (``Q = 128 + 8 * count``), so the table must be stable while
 the detector is armed, which the register unit guarantees by refusing table
-writes while enabled.
+writes while enabled or draining.
 
 Through multipath the peak ratio keeps only about the share of the window
 energy that the strongest path carries, because each path adds its own

@@ -140,7 +140,7 @@ Normalizer
 The normalizer depends on the pilot positions only. It is computed by a short
 sequence of about 80 cycles that starts whenever ``pilot_table`` differs from
 the copy the tracker holds, which happens only while the receiver is
-disabled, because software may write the table only then.
+disabled and not draining, because software may write the table only then.
 
 .. code-block:: text
 

@@ -39,9 +39,10 @@ an 8-bit reliability weight over AXI4-Stream. It is configured over APB4.
   the sequencer follows a new trigger that comes in the pair of a false one.
 - Disable: clearing `ENABLE` stops the receiver at once. The detector drops
   the events of pairs still in its pipeline, and for 1,024 cycles the
-  receiver drains: it does not search, and nothing that the units below the
+  receiver drains: it does not search, nothing that the units below the
   framer finish of the aborted packets reaches the stream, the NCO, the
-  slips or the status.
+  slips or the status, and the tables refuse writes as they do while
+  enabled.
 - Derotator: 32-bit NCO with two phases per clock, quarter-wave sine table
   with interpolation, and a version number per applied correction that
   travels in the window tag. The packet is turned from a fixed pair after the
@@ -273,15 +274,6 @@ also in `dv/known_failures.txt`.
   holds, so a packet whose short section passes within that time after a
   disable is not received (doc/interface.rst, Enable; `make
   test-top-enable-small`).
-- A pilot table write in the drain after a disable is accepted, as the
-  interface specification allows, but the bin store and the pilot tracker
-  still read the table while they finish the issued windows. A pilot moved
-  to a later bin of the FFT's output order while a data symbol is stored
-  gives that symbol 17 pilots, the tracker's pilot count stays one off
-  (only reset clears it), and every beat of the next packet differs from
-  the model. The case fails the RTL's own assertions, which fail its run
-  whatever the known-failures list says, so it runs alone outside CI (`make
-  test-top-pilot-drain-small`).
 - The reference model of a packet whose windows a later packet's decision
   holds updates that packet's corrections only after the later search has
   read its samples, and `rx.acquire` fails on an acquisition in the last
