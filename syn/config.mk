@@ -40,9 +40,14 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
 # Leave hold a margin for extraction
-# Hold repair aims at the global-route estimate, and the extracted fast
-# corner came out up to 2 ps below it at a RAM macro's write address.
+# Hold repair aims at the global-route estimate, which misses some of the
+# extracted fast-corner delay at the RAM macros' pins: up to 2 ps in a unit
+# alone, and more in the whole receiver, whose wires to the RAMs are longer.
+ifeq ($(CK_TOP),ck_ofdm_rx)
+export HOLD_SLACK_MARGIN = 30
+else
 export HOLD_SLACK_MARGIN = 15
+endif
 
 # Share the machine with other jobs
 export NUM_CORES ?= 3
