@@ -1,5 +1,6 @@
 """Enable writes around detector events and windows in flight."""
 
+import dataclasses
 import os
 
 import cocotb
@@ -7,8 +8,8 @@ import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import top_packets as tp
-from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, collect_beats, configure, model_tables,
-                        table_words)
+from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, STATE_SEARCH, collect_beats, configure,
+                        model_tables, table_words)
 from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, start
 
 try:
@@ -106,13 +107,20 @@ def fall_cycles(result, config):
     return [enabling.leave_cycle(kind, sample, hold) for kind, sample in result.events if kind == "fall_valid"]
 
 
-async def write_ctrl(dut, origin, writes, what, address=REGS.REG_CTRL):
+async def write_ctrl(dut, origin, writes, what, address=REGS.REG_CTRL, refused=()):
     """Write CTRL, or the register given, with each access phase in an exact model cycle; writes two or more
-    cycles apart."""
-    dut._log.info(f"{what}: writes to {address:#05x} at model cycles {writes}")
+    cycles apart.
+
+    A write is (cycle, value) or (cycle, value, address). The writes whose cycles are in refused must
+    complete with pslverr, every other one without it.
+    """
+    places = [f"{entry[0]}:{entry[2] if len(entry) > 2 else address:#05x}" for entry in writes]
+    dut._log.info(f"{what}: writes at model cycle:address {places}, refused at {sorted(refused)}")
     selected = False
     await FallingEdge(dut.clk)
-    for n, (cycle, value) in enumerate(writes):
+    for n, entry in enumerate(writes):
+        cycle, value = entry[:2]
+        target_address = entry[2] if len(entry) > 2 else address
         target = origin + cycle
         if not selected:
             assert int(dut.cycle.value) < target - 1, f"testbench: {what}: write at {cycle} placed too late"
@@ -121,15 +129,20 @@ async def write_ctrl(dut, origin, writes, what, address=REGS.REG_CTRL):
             dut.psel.value = 1
             dut.penable.value = 0
             dut.pwrite.value = 1
-            dut.paddr.value = address
             dut.pstrb.value = 0xF
             dut.pprot.value = 0
+        dut.paddr.value = target_address
         dut.pwdata.value = value
         await FallingEdge(dut.clk)
         assert int(dut.cycle.value) == target, f"testbench: {what}: access phase missed cycle {cycle}"
         dut.penable.value = 1
         await Timer(1, unit="ps")
-        assert int(dut.pready.value) == 1 and int(dut.pslverr.value) == 0, f"{what}: write {address:#05x} refused"
+        assert int(dut.pready.value) == 1, f"{what}: pready low in the access phase at {cycle}"
+        error = int(dut.pslverr.value)
+        if cycle in refused:
+            assert error == 1, f"{what}: write {target_address:#05x} at {cycle} accepted, pslverr expected"
+        else:
+            assert error == 0, f"{what}: write {target_address:#05x} at {cycle} refused"
         await FallingEdge(dut.clk)
 
         # Start the next write's setup phase at once when it follows two cycles later
@@ -507,6 +520,16 @@ async def sweep_disable_across_window(dut):
 
 
 MOVED_PILOT = 8
+OTHER_PILOT = 3
+
+# Table words that the drain's refused writes try
+SHORT_WORD = 3
+LONG_WORD = 17
+QPSK_WORD = 9
+
+# The access phase after the disable's comes two cycles later at the earliest, so w + 2 is the
+# first drain cycle that a table write reaches.
+FIRST_WRITE = 2
 
 
 def output_cycle(window):
@@ -514,11 +537,53 @@ def output_cycle(window):
     return window.issue + tp.rx.WINDOW_LATENCY + tp.rx.fft.LATENCY
 
 
+def moved_pilot_tables(tables, pilot, moved_bin):
+    """The model's tables with one pilot on another bin, its old bin carrying data."""
+    bins = np.array(tables.pilot_bins)
+    bins[pilot] = moved_bin if moved_bin < 256 else moved_bin - 512
+    mask = np.zeros(512, bool)
+    mask[np.mod(bins, 512)] = True
+    data = np.array([b for b in tp.air.USED_BINS if b not in set(bins.tolist())])
+    return dataclasses.replace(tables, pilot_bins=bins, pilot_mask=mask, data_bins=data)
+
+
+def moved_word(words, pilot, moved_bin):
+    return words[REGS.REG_PILOT(pilot)] & ~REGS.PILOT_BIN_MASK | moved_bin
+
+
+def free_bin(tables, pilot):
+    """The used bin above a pilot's, which carries data."""
+    moved = int(tables.pilot_bins[pilot]) % 512 + 1
+    assert not tables.pilot_mask[moved] and moved != 0, f"bin {moved} next to pilot {pilot} is not a data bin"
+    return moved
+
+
+async def check_words(apb, words, addresses, what, label):
+    await check_registers(apb, {address: words[address] for address in addresses}, what, label)
+    apb.dut._log.info(f"{what}: {label}: " + ", ".join(f"{address:#05x}" for address in addresses) + " as expected")
+
+
+def same_first_stretch(before, after, enable_at, what):
+    """Check that the pilot table leaves everything up to the resume alone, so one model run serves the capture."""
+    early = [entry for entry in before.stream if entry[0] <= enable_at]
+    assert early == [entry for entry in after.stream if entry[0] <= enable_at], (
+        f"{what}: the moved pilot changes the beats before the resume")
+    assert before.events == after.events and before.strobes == after.strobes, (
+        f"{what}: the moved pilot changes the detector's events or the strobes")
+    assert before.packets[0].changes == after.packets[0].changes, (
+        f"{what}: the moved pilot changes the first packet's NCO corrections")
+    late = [beat for _, beat in before.stream if beat["cycle"] > enable_at]
+    assert late and late != [beat for _, beat in after.stream if beat["cycle"] > enable_at], (
+        f"{what}: the second packet's beats do not depend on the moved pilot")
+
+
 @cocotb.test()
-async def pilot_table_rewrite_in_drain(dut):
-    """ENABLE cleared as data symbol 1's first FFT pair reaches the bin store, pilot 8 moved from bin 12 to 13 as
-    that symbol's bin 12 is stored, moved back after the drain, then ENABLE set and a second packet as the model."""
-    what = "pilot table rewritten in the drain"
+async def table_writes_refused_in_drain(dut):
+    """ENABLE cleared as data symbol 1's first FFT pair reaches the bin store. Writes to every table in the drain are
+    refused and change nothing: pilot 8 moved from bin 12 to 13 as the bin store takes that symbol's bin 12, and other
+    words from the first reachable drain cycle to the last. The pilot move is accepted after the drain, then ENABLE is
+    set and a second packet, sent with the moved pilot, is received as the model."""
+    what = "table writes in the drain"
     tables = model_tables()
     config = tp.reset_config(4)
     first = packet_head(tables, config, "top/enable-pilot-drain")
@@ -526,47 +591,109 @@ async def pilot_table_rewrite_in_drain(dut):
     window = clean.windows[3]
     assert window.kind == "data" and window.index == 1, f"{what}: the model's fourth window is {window}"
 
-    # Place the disable and the move on the bin store's cycles
+    # Place the disable and the pilot move on the bin store's cycles
     # The cycles come from the model's FFT latency and output order, because the ports show neither.
     w = output_cycle(window)
     order = list(tp.rx.fft.bitrev(np.arange(tp.rx.fft.LANE_N), 8))
     pilot_bin = int(tables.pilot_bins[MOVED_PILOT]) % 512
-    moved_bin = pilot_bin + 1
-    assert not tables.pilot_mask[moved_bin] and order.index(moved_bin) > order.index(pilot_bin), (
-        f"{what}: bin {moved_bin} is a pilot or leaves the FFT before bin {pilot_bin}")
+    moved_bin = free_bin(tables, MOVED_PILOT)
+    assert order.index(moved_bin) > order.index(pilot_bin), f"{what}: bin {moved_bin} leaves the FFT first"
     move = w + order.index(pilot_bin)
-    restore = w + DRAIN + 16
-    enable_at = restore + 4
-    original = table_words(tables)[REGS.REG_PILOT(MOVED_PILOT)]
-    moved = original & ~REGS.PILOT_BIN_MASK | moved_bin
 
-    # Send the second packet once the receiver searches again
-    second = tp.even(tp.packet_capture(tables, NUM_ANT, config, "top/enable-pilot-drain", packet=2, lead=0,
+    # Try a word of every table in the drain, the last try in the drain's last cycle
+    words = table_words(tables)
+    short = REGS.REG_SHORT_COEF(SHORT_WORD)
+    long = REGS.REG_LONG_COEF(LONG_WORD)
+    qpsk = REGS.REG_LONG_QPSK(QPSK_WORD)
+    pilot = REGS.REG_PILOT(MOVED_PILOT)
+    other = REGS.REG_PILOT(OTHER_PILOT)
+    tries = [(w + FIRST_WRITE, words[short] ^ 0xFFFFFFFF, short),
+             (move, moved_word(words, MOVED_PILOT, moved_bin), pilot),
+             (w + 300, words[long] ^ 0xFFFFFFFF, long),
+             (w + 600, words[qpsk] ^ 0xFFFFFFFF, qpsk),
+             (w + DRAIN, moved_word(words, OTHER_PILOT, free_bin(tables, OTHER_PILOT)), other)]
+    accepted = (w + DRAIN + 2, moved_word(words, MOVED_PILOT, moved_bin), pilot)
+    enable_at = w + DRAIN + 24
+    after = dict(words)
+    after[pilot] = accepted[1]
+
+    # Send the second packet with the moved pilot once the receiver searches again
+    moved_tables = moved_pilot_tables(tables, MOVED_PILOT, moved_bin)
+    second = tp.even(tp.packet_capture(moved_tables, NUM_ANT, config, "top/enable-pilot-drain", packet=2, lead=0,
                                        tail=600, snr_db=30.0, profile="awgn"))
     gap = enable_at + 100 - first.shape[1] // 2
     samples = np.concatenate([first, zeros(gap), second], axis=1)
     writes = [(w, 0), (enable_at, REGS.CTRL_ENABLE)]
-    expected = model(samples, tables, config, writes)
+    expected = model(samples, moved_tables, config, writes)
+    same_first_stretch(model(samples, tables, config, writes), expected, enable_at, what)
     later = expected.packets[-1]
     assert len(expected.packets) == 2 and later.decision.ok and len(later.windows) == config.num_data + 2, (
         f"{what}: the model did not receive the second packet whole")
     want = [beat for _, beat in expected.stream]
-    dut._log.info(f"{what}: disable at {w}, move at {move}, restore at {restore}, enable at {enable_at}, "
+    dut._log.info(f"{what}: disable at {w}, pilot move at {move}, accepted at {accepted[0]}, enable at {enable_at}, "
                   f"model strobes {expected.strobes}, {len(want)} beats")
 
-    # Disable, move the pilot in the drain, restore it and enable again
     apb = await start(dut)
     await configure(dut, apb, tables, config)
     runner = Runner(dut, what)
     valid, pairs = tp.stimulus(samples, BUILD_MASK)
     run_id = await runner.run((valid, pairs))
     origin = runner.start_cycle(run_id) + 1
-    await write_ctrl(dut, origin, [writes[0]], what)
-    await write_ctrl(dut, origin, [(move, moved)], what, REGS.REG_PILOT(MOVED_PILOT))
-    dut._log.info(f"{what}: pilot {MOVED_PILOT} moved to bin {moved_bin}")
-    await write_ctrl(dut, origin, [(restore, original)], what, REGS.REG_PILOT(MOVED_PILOT))
-    dut._log.info(f"{what}: pilot {MOVED_PILOT} back on bin {pilot_bin}")
+
+    # Disable, then try each table in the drain and read the word back
+    await write_ctrl(dut, origin, [writes[0], tries[0]], what, refused={tries[0][0]})
+    await check_words(apb, words, [short], what, "read back after the first drain cycle's write")
+    for cycle, value, address in tries[1:-1]:
+        await write_ctrl(dut, origin, [(cycle, value, address)], what, refused={cycle})
+        await check_words(apb, words, [address], what, f"read back after the write at {cycle}")
+
+    # Write the drain's last cycle and the first one that a write reaches after it
+    await write_ctrl(dut, origin, [tries[-1], accepted], what, refused={tries[-1][0]})
+    await check_words(apb, after, [other, pilot, short, long, qpsk], what, "read back after the drain")
+    dut._log.info(f"{what}: pilot {MOVED_PILOT} on bin {moved_bin} after the drain")
     await write_ctrl(dut, origin, [writes[1]], what)
 
     # Compare the stream, strobes, counters, STATE and results
     await check_run(dut, apb, runner, run_id, origin, len(valid), expected, config, what, 1, later)
+
+
+@cocotb.test()
+async def table_write_at_drain_end(dut):
+    """ENABLE cleared on an idle receiver: table writes two cycles later and one cycle before the drain's last are
+    refused, a write in the first cycle after the drain is accepted, and ENABLE is then set with the new table."""
+    what = "table write at the drain's end"
+    tables = model_tables()
+    config = tp.reset_config(4)
+    words = table_words(tables)
+    long = REGS.REG_LONG_COEF(LONG_WORD)
+    qpsk = REGS.REG_LONG_QPSK(QPSK_WORD)
+    pilot = REGS.REG_PILOT(MOVED_PILOT)
+    moved = moved_word(words, MOVED_PILOT, free_bin(tables, MOVED_PILOT))
+    after = dict(words)
+    after[pilot] = moved
+
+    apb = await start(dut)
+    await configure(dut, apb, tables, config)
+    origin = int(dut.cycle.value)
+    w = 16
+
+    # Disable, try a word in the first cycle that a write reaches and read it back
+    await write_ctrl(dut, origin, [(w, 0), (w + FIRST_WRITE, words[long] ^ 0xFFFFFFFF, long)], what,
+                     refused={w + FIRST_WRITE})
+    await check_words(apb, words, [long], what, "read back after the drain's first write")
+
+    # Try the cycle before the drain's last, then write the first cycle after it
+    tries = [(w + DRAIN - 1, words[qpsk] ^ 0xFFFFFFFF, qpsk), (w + DRAIN + 1, moved, pilot)]
+    await write_ctrl(dut, origin, tries, what, refused={w + DRAIN - 1})
+    await check_words(apb, after, [qpsk, pilot, long], what, "read back after the drain")
+
+    # Set ENABLE with the moved pilot and see the receiver search
+    await write_ctrl(dut, origin, [(w + DRAIN + 32, REGS.CTRL_ENABLE)], what)
+    ctrl = await apb.read_ok(REGS.REG_CTRL)
+    state = await apb.read_ok(REGS.REG_STATE)
+    assert ctrl == REGS.CTRL_ENABLE and state == STATE_SEARCH, (
+        f"{what}: CTRL {ctrl:#x} and STATE {state:#x} after enable, expected {REGS.CTRL_ENABLE:#x} and "
+        f"{STATE_SEARCH:#x}")
+    await check_assertions(dut)
+    dut._log.info(f"{what}: refused at w + {FIRST_WRITE} and w + {DRAIN - 1}, accepted at w + {DRAIN + 1}, "
+                  f"receiver searching")

@@ -81,13 +81,8 @@ $(eval $(call top_run,late-trigger,small,test_top_acquisition,late_trigger))
 $(eval $(call top_run,tone,small,test_top_acquisition,tone_))
 
 # ENABLE cleared and set around detector events and windows in flight, with a dense subset of each sweep
-$(eval $(call top_run,enable,small,test_top_enable,^(?!.*pilot_table_rewrite_in_drain)))
-$(eval $(call top_run,enable,large,test_top_enable,^(?!.*pilot_table_rewrite_in_drain),TOP_LARGE_REPEATS))
-
-# A pilot table rewrite in the drain, which fails on the design as it stands
-# Its RTL assertions fail the run whatever the known-failures list says, so it
-# runs alone and outside CI until the fault is fixed.
-$(eval $(call top_run,pilot-drain,small,test_top_enable,pilot_table_rewrite_in_drain,TOP_KNOWN_FAILING))
+$(eval $(call top_run,enable,small,test_top_enable,.))
+$(eval $(call top_run,enable,large,test_top_enable,.,TOP_LARGE_REPEATS))
 
 # Every sweep offset, 72 points against the 21 of the CI run, so it runs outside CI
 .PHONY: test-top-enable-full-small
