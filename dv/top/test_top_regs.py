@@ -7,6 +7,8 @@ import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from ck_model import air, chest
+from ck_model.enable import DRAIN_CYCLES
+from top_apb import Timed, accesses_at, current_cycle, wait_for_cycle
 from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, idle_inputs, reset, start
 
 BUILD_MASK = (1 << NUM_ANT) - 1
@@ -110,6 +112,20 @@ async def load_pilots(apb, words):
 
 async def clear_status(apb):
     await apb.write_ok(REGS.REG_STATUS, REGS.STATUS_ALL)
+
+
+async def clear_enable(dut, what):
+    """Clear ENABLE with the access phase two cycles ahead and return that cycle (w)."""
+    disable = await current_cycle(dut) + 2
+    [(error, _)] = await accesses_at(dut, [Timed(disable, REGS.REG_CTRL, 0)], what)
+    assert error == 0, f"{what}: CTRL write clearing ENABLE completed with pslverr"
+    return disable
+
+
+async def disable_and_drain(dut, what):
+    """Clear ENABLE and return once the next access phase falls after the drain."""
+    disable = await clear_enable(dut, what)
+    await wait_for_cycle(dut, disable + DRAIN_CYCLES, what)
 
 
 async def compare_all(dut, apb, expected, what):
@@ -374,7 +390,8 @@ async def commit_check(dut):
 
 @cocotb.test()
 async def tables_refused_while_enabled(dut):
-    """Table writes complete with pslverr and change nothing while enabled; staged writes still land."""
+    """Table writes complete with pslverr and change nothing while enabled and in the drain after the disable,
+    staged writes still land, and the table writes are accepted after the drain."""
     apb = await start(dut)
     await load_pilots(apb, pilot_words())
     rng = random.Random(23)
@@ -409,13 +426,207 @@ async def tables_refused_while_enabled(dut):
     await apb.write_ok(REGS.REG_DET0, 0x102030)
     assert await apb.read_ok(REGS.REG_DET0) == 0x102030, "live write while enabled lost"
 
-    # Accept table writes again once disabled
-    await apb.write_ok(REGS.REG_CTRL, 0)
+    # Refuse the same writes in the drain that follows the disable
+    disable = await clear_enable(dut, "tables")
+    for address in samples:
+        error = await apb.write(address, after[address] ^ 0x5)
+        assert error == 1, f"table write {address:#05x} in the drain completed without pslverr"
+    assert int(dut.cycle.value) <= disable + DRAIN_CYCLES, "testbench: drain writes ran past the drain"
+    drained = {address: await apb.read_ok(address) for address in samples}
+    changed = [f"{a:#05x}" for a in samples if drained[a] != after[a]]
+    assert not changed, f"table words changed in the drain: {changed}"
+    dut._log.info(f"tables: {len(samples)} table writes refused in the drain after disable")
+
+    # Accept the same writes once the drain has ended
+    await wait_for_cycle(dut, disable + DRAIN_CYCLES, "tables")
     for address in samples:
         await apb.write_ok(address, after[address] ^ 0x5)
         assert await apb.read_ok(address) == (after[address] ^ 0x5) & TABLE_MASKS[address], (
-            f"table write {address:#05x} after disable lost")
-    dut._log.info("tables: writes accepted again after disable")
+            f"table write {address:#05x} after the drain lost")
+    dut._log.info("tables: writes accepted again after the drain")
+    await check_assertions(dut)
+
+
+# First and last word of each table
+TABLE_ENDS = {
+    "SHORT_COEF": (REGS.REG_SHORT_COEF(0), REGS.REG_SHORT_COEF(REGS.SHORT_COEF_WORDS - 1)),
+    "LONG_COEF": (REGS.REG_LONG_COEF(0), REGS.REG_LONG_COEF(REGS.LONG_COEF_WORDS - 1)),
+    "LONG_QPSK": (REGS.REG_LONG_QPSK(0), REGS.REG_LONG_QPSK(REGS.LONG_QPSK_WORDS - 1)),
+    "PILOT": (REGS.REG_PILOT(0), REGS.REG_PILOT(REGS.NUM_PILOTS - 1)),
+}
+
+# A cycle inside the drain for each table, counted from the disable
+DRAIN_MIDDLES = {"SHORT_COEF": 257, "LONG_COEF": 512, "LONG_QPSK": 700, "PILOT": 1000}
+
+
+class TableLock:
+    """Table words and CTRL writes, and the table write rule of the interface specification.
+
+    A table write is refused while ENABLE is set and in cycles w + 1 to w + 1024 after a write in cycle w
+    that clears a set ENABLE. Every enable here is valid, so each write of ENABLE takes effect.
+    """
+
+    def __init__(self, words):
+        self.words = dict(words)
+        self.ctrl = []
+
+    def refused(self, cycle):
+        enabled = False
+        drain_end = None
+        for write_cycle, value in self.ctrl:
+            if write_cycle >= cycle:
+                break
+            if enabled and not value & REGS.CTRL_ENABLE:
+                drain_end = write_cycle + DRAIN_CYCLES
+            enabled = bool(value & REGS.CTRL_ENABLE)
+        return enabled or (drain_end is not None and cycle <= drain_end)
+
+    def expect(self, access):
+        """Expected pslverr and read data of an access; an accepted table write updates the words."""
+        if access.address == REGS.REG_CTRL:
+            self.ctrl.append((access.cycle, access.data))
+            return 0, None
+        if not access.write:
+            return 0, self.words[access.address]
+        if self.refused(access.cycle):
+            return 1, None
+        self.words[access.address] = access.data & TABLE_MASKS[access.address]
+        return 0, None
+
+
+def changed_word(address, value):
+    """Another value of a table word; a pilot keeps its bin, so that the table stays valid for enable."""
+    if address in TABLE_ENDS["PILOT"]:
+        return value ^ 1 << REGS.PILOT_QPSK_SHIFT
+    return ~value & TABLE_MASKS[address]
+
+
+async def run_timed(dut, lock, steps, what):
+    """Run (label, access) steps on their cycles and compare each response with the rule."""
+    expected = [lock.expect(access) for _, access in steps]
+    seen = await accesses_at(dut, [access for _, access in steps], what)
+    wrong = []
+    for (label, access), (error, data), (want_error, want_data) in zip(steps, seen, expected):
+        kind = "write" if access.write else "read"
+        if error != want_error or (want_data is not None and data != want_data):
+            shown = "" if data is None or access.write else f" data {data:#010x}"
+            wrong.append(f"{label}: {kind} {access.address:#05x} pslverr {error}{shown}, expected pslverr "
+                         f"{want_error}" + ("" if want_data is None else f" data {want_data:#010x}"))
+            dut._log.error(f"{what}: {wrong[-1]}")
+    refusals = sum(1 for error, _ in expected if error)
+    dut._log.info(f"{what}: {len(steps) - len(wrong)} of {len(steps)} accesses as the rule, {refusals} refusals")
+    return wrong
+
+
+@cocotb.test()
+async def tables_refused_while_draining(dut):
+    """Table writes at w + 2, inside and at w + 1024 of the drain are refused and change nothing, the same write
+    at w + 1025 is accepted, a re-enable and second disable in the drain start a new drain, and reset ends one."""
+    apb = await start(dut)
+    await load_pilots(apb, pilot_words())
+    rng = random.Random(31)
+    ends = [address for pair in TABLE_ENDS.values() for address in pair]
+    for address in ends:
+        if address not in TABLE_ENDS["PILOT"]:
+            await apb.write_ok(address, rng.getrandbits(32))
+    lock = TableLock({address: await apb.read_ok(address) for address in ends})
+    await clear_status(apb)
+    wrong = []
+
+    # Refuse a write while enabled, again at w + 2, inside the drain and at w + 1024, reading after each
+    # An APB access takes two cycles, so w + 1024 and w + 1025 are probed in separate drains.
+    probes = {}
+    for table, (first, _) in TABLE_ENDS.items():
+        enable = await current_cycle(dut) + 4
+        disable = enable + 8
+        middle = DRAIN_MIDDLES[table]
+        flipped = ~lock.words[first] & 0xFFFFFFFF
+        probes[table] = changed_word(first, lock.words[first])
+        steps = [
+            ("enable", Timed(enable, REGS.REG_CTRL, REGS.CTRL_ENABLE)),
+            ("while enabled", Timed(enable + 4, first, flipped)),
+            ("disable in w", Timed(disable, REGS.REG_CTRL, 0)),
+            ("same write at w + 2", Timed(disable + 2, first, flipped)),
+            ("w + 4", Timed(disable + 4, first, write=False)),
+            (f"w + {middle}", Timed(disable + middle, first, flipped ^ 0x5A5A5A5A)),
+            (f"w + {middle + 2}", Timed(disable + middle + 2, first, write=False)),
+            ("w + 1024", Timed(disable + DRAIN_CYCLES, first, probes[table])),
+            ("w + 1026", Timed(disable + DRAIN_CYCLES + 2, first, write=False)),
+        ]
+        wrong += await run_timed(dut, lock, steps, f"drain of {table} word {first:#05x}")
+
+    # Accept the write refused at w + 1024 when it comes at w + 1025
+    for table, (first, _) in TABLE_ENDS.items():
+        enable = await current_cycle(dut) + 4
+        disable = enable + 4
+        steps = [
+            ("enable", Timed(enable, REGS.REG_CTRL, REGS.CTRL_ENABLE)),
+            ("disable in w", Timed(disable, REGS.REG_CTRL, 0)),
+            ("w + 1023", Timed(disable + DRAIN_CYCLES - 1, first, probes[table])),
+            ("same write at w + 1025", Timed(disable + DRAIN_CYCLES + 1, first, probes[table])),
+            ("w + 1027", Timed(disable + DRAIN_CYCLES + 3, first, write=False)),
+        ]
+        wrong += await run_timed(dut, lock, steps, f"drain end of {table} word {first:#05x}")
+
+    # Set ENABLE again in the drain and clear it, which starts a second drain from that write
+    # The first pass probes the last cycle of each drain, the second the first cycle after it.
+    word = TABLE_ENDS["LONG_COEF"][1]
+    value = changed_word(word, lock.words[word])
+    for after in (0, 1):
+        enable = await current_cycle(dut) + 4
+        first_disable = enable + 4
+        second_disable = first_disable + 400
+        end = DRAIN_CYCLES + after
+        steps = [
+            ("enable", Timed(enable, REGS.REG_CTRL, REGS.CTRL_ENABLE)),
+            ("first disable in w", Timed(first_disable, REGS.REG_CTRL, 0)),
+            ("w + 2", Timed(first_disable + 2, word, value)),
+            ("enable again at w + 200", Timed(first_disable + 200, REGS.REG_CTRL, REGS.CTRL_ENABLE)),
+            ("w + 202, enabled", Timed(first_disable + 202, word, value)),
+            ("second disable in w2 = w + 400", Timed(second_disable, REGS.REG_CTRL, 0)),
+            (f"w + {end}, in the second drain", Timed(first_disable + end, word, value)),
+            (f"w + {end + 2}", Timed(first_disable + end + 2, word, write=False)),
+            (f"w2 + {end}", Timed(second_disable + end, word, value)),
+            (f"w2 + {end + 2}", Timed(second_disable + end + 2, word, write=False)),
+        ]
+        wrong += await run_timed(dut, lock, steps, f"second disable in the drain, probes at {end}")
+
+    # Clear ENABLE again while it is clear, which starts no drain
+    word = TABLE_ENDS["SHORT_COEF"][1]
+    enable = await current_cycle(dut) + 4
+    disable = enable + 4
+    value = changed_word(word, lock.words[word])
+    steps = [
+        ("enable", Timed(enable, REGS.REG_CTRL, REGS.CTRL_ENABLE)),
+        ("disable in w", Timed(disable, REGS.REG_CTRL, 0)),
+        ("CTRL written 0 again at w + 600", Timed(disable + 600, REGS.REG_CTRL, 0)),
+        ("w + 1023", Timed(disable + DRAIN_CYCLES - 1, word, value)),
+        ("same write at w + 1025", Timed(disable + DRAIN_CYCLES + 1, word, value)),
+        ("w + 1027", Timed(disable + DRAIN_CYCLES + 3, word, write=False)),
+    ]
+    wrong += await run_timed(dut, lock, steps, "clear of a clear ENABLE")
+
+    # Compare every sampled word, and check that no enable was refused
+    for address in ends:
+        data = await apb.read_ok(address)
+        if data != lock.words[address]:
+            wrong.append(f"word {address:#05x} reads {data:#010x} at the end, expected {lock.words[address]:#010x}")
+    status = await apb.read_ok(REGS.REG_STATUS)
+    assert status == 0, f"STATUS {status:#x} after the drains, expected 0"
+    assert not wrong, f"{len(wrong)} accesses against the table write rule: " + "; ".join(wrong)
+    dut._log.info(f"drains: {len(ends)} table words as the rule, STATUS clear")
+
+    # End a drain with a reset, after which a table write is accepted
+    await apb.write_ok(REGS.REG_CTRL, REGS.CTRL_ENABLE)
+    disable = await clear_enable(dut, "reset in the drain")
+    await ClockCycles(dut.clk, 100)
+    await reset(dut, cycles=2)
+    word = TABLE_ENDS["LONG_QPSK"][0]
+    await apb.write_ok(word, 0x12345678)
+    assert int(dut.cycle.value) < disable + DRAIN_CYCLES, "testbench: write after reset ran past the drain"
+    data = await apb.read_ok(word)
+    assert data == 0x12345678, f"table write after a reset in the drain: {word:#05x} reads {data:#010x}"
+    dut._log.info("drains: a table write after a reset in the drain is accepted")
     await check_assertions(dut)
 
 
@@ -458,7 +669,10 @@ async def enable_refused_for_invalid_pilots(dut):
             failures.append(f"{name}: CTRL {ctrl:#x} STATE {state:#x} STATUS {status:#x}, expected "
                             f"{'accepted' if accepted else 'refused'}")
             dut._log.error(f"pilots: {failures[-1]}")
-        await apb.write_ok(REGS.REG_CTRL, 0)
+
+        # Let the drain after an accepted enable end before the next table is loaded
+        if seen:
+            await disable_and_drain(dut, "pilots")
     dut._log.info(f"pilots: {len(cases) - len(failures)} of {len(cases)} enable cases as documented")
     assert not failures, f"{len(failures)} enable cases wrong: " + "; ".join(failures)
     await check_assertions(dut)
