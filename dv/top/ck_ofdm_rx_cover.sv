@@ -151,6 +151,7 @@ module ck_ofdm_rx_cover
     APB_ERR_UNMAPPED,
     APB_ERR_READ_ONLY,
     APB_ERR_TABLE_ENABLED,
+    APB_ERR_TABLE_DRAINING,
     COMMIT_REFUSED,
     ENABLE_REFUSED,
     MASK_FOUR,
@@ -208,6 +209,7 @@ module ck_ofdm_rx_cover
   logic            [           1:0] abandon_confirm;
   logic            [           1:0] abandon_timeout;
   logic                             search_trigger;
+  logic                             table_refusal;
 
   // Take the magnitude sum of one sample pair
   function automatic longint unsigned pair_level(input ck_sample_pair_t pair);
@@ -281,6 +283,7 @@ module ck_ofdm_rx_cover
   assign beat_taken = m_axis_tvalid && m_axis_tready;
   assign window_start = win_valid && win_first;
   assign search_trigger = seq_enable && seq_state == SEQ_SEARCH && det_freeze;
+  assign table_refusal = regs_access && regs_write && regs_mapped && regs_table_refused;
   assign passed = dec_valid && dec_ok;
   assign passed_cp_long = ctx_slots[cur_pkt].cp_long;
   assign passed_mask = ctx_slots[cur_pkt].ant_mask;
@@ -368,7 +371,8 @@ module ck_ofdm_rx_cover
     // Register errors
     hit[APB_ERR_UNMAPPED] = regs_access && !regs_mapped;
     hit[APB_ERR_READ_ONLY] = regs_access && regs_write && regs_mapped && regs_read_only;
-    hit[APB_ERR_TABLE_ENABLED] = regs_access && regs_write && regs_mapped && regs_table_refused;
+    hit[APB_ERR_TABLE_ENABLED] = table_refusal && enable;
+    hit[APB_ERR_TABLE_DRAINING] = table_refusal && !enable && draining;
     hit[COMMIT_REFUSED] = regs_commit && !regs_staged_ok;
     hit[ENABLE_REFUSED] = regs_enable_refused;
 
