@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from ck_model import chest
+from ck_model.enable import DRAIN_CYCLES
 from regmap import RegisterMap
 
 REGS = RegisterMap()
@@ -69,6 +70,7 @@ async def start(dut):
     dut.saturated.value = 0
     dut.result_valid.value = 0
     dut.result_value.value = 0
+    dut.draining.value = 0
     await ClockCycles(dut.clk, 3)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -227,6 +229,166 @@ async def tables_and_enable(dut):
     # Disable and write again
     assert await apb.write(REGS.REG_CTRL, 0) == 0
     assert await apb.write(REGS.REG_PILOT(2), bins[2]) == 0
+
+
+class CycleCount:
+    """Rising clock edges since the count started."""
+
+    def __init__(self, dut):
+        self.now = 0
+        cocotb.start_soon(self._count(dut.clk))
+
+    async def _count(self, clk):
+        while True:
+            await RisingEdge(clk)
+            self.now += 1
+
+
+async def write_in_cycle(dut, apb, cycles, cycle, address, data):
+    """Write with the access phase in the given cycle and return pslverr."""
+    # Start three edges early, because Apb.access takes two falling edges to its access phase
+    while cycles.now < cycle - 3:
+        await FallingEdge(dut.clk)
+    assert cycles.now == cycle - 3, f"cycle {cycle} is too close to place a write in"
+    error = await apb.write(address, data)
+    assert cycles.now == cycle, f"access phase in cycle {cycles.now}, expected {cycle}"
+    return error
+
+
+async def drain(dut, cycles, disable):
+    """Hold draining high in cycles w + 1 to w + 1024, w being the access phase that cleared ENABLE."""
+    dut.draining.value = 1
+    while cycles.now < disable + DRAIN_CYCLES:
+        await FallingEdge(dut.clk)
+    dut.draining.value = 0
+
+
+async def enable_and_disable(dut, apb, cycles):
+    """Set and clear ENABLE, then drain as the receiver does, and return w and the drain."""
+    assert await apb.write(REGS.REG_CTRL, REGS.CTRL_ENABLE) == 0
+    assert int(dut.enable.value) == 1, "ENABLE refused"
+    assert await apb.write(REGS.REG_CTRL, 0) == 0
+    assert int(dut.enable.value) == 0, "ENABLE still set"
+    disable = cycles.now
+    return disable, cocotb.start_soon(drain(dut, cycles, disable))
+
+
+DRAIN_PILOT = 2
+
+# One word of each table, its value before the drain and the value written in and after it
+DRAIN_WORDS = (
+    ("SHORT_COEF", REGS.REG_SHORT_COEF(0), 0x5A5A5A5A, 0xA5A5A5A5),
+    ("LONG_COEF", REGS.REG_LONG_COEF(REGS.LONG_COEF_WORDS - 1), 0x12345678, 0xEDCBA987),
+    ("LONG_QPSK", REGS.REG_LONG_QPSK(REGS.LONG_QPSK_WORDS - 1), 0x0F0F0F0F, 0xF0F0F0F0),
+    ("PILOT", REGS.REG_PILOT(DRAIN_PILOT), 32 | 2 << REGS.PILOT_QPSK_SHIFT, 33 | 1 << REGS.PILOT_QPSK_SHIFT),
+)
+
+
+def table_port_expected(name, word):
+    """What the harness ports show of a table holding this word."""
+    if name == "SHORT_COEF":
+        return word & 0xF
+    if name == "LONG_COEF":
+        return word >> 28
+    if name == "LONG_QPSK":
+        return word >> 30
+    bins = valid_pilots()
+    bins[DRAIN_PILOT] = word & 0x1FF
+    return sum(1 << b for b in bins)
+
+
+def table_port(dut, name):
+    ports = {"SHORT_COEF": dut.short_code0, "LONG_COEF": dut.long_code511, "LONG_QPSK": dut.qpsk_code511,
+             "PILOT": dut.pilot_mask}
+    return int(ports[name].value)
+
+
+async def expect_table_word(dut, apb, name, address, word):
+    data, error = await apb.read(address)
+    assert error == 0, f"read of {name} gave pslverr"
+    assert data == word, f"{name} reads {data:#x}, expected {word:#x}"
+    assert table_port(dut, name) == table_port_expected(name, word), f"{name} port differs from {word:#x}"
+
+
+@cocotb.test()
+async def tables_locked_while_draining(dut):
+    """Table writes are refused through the drain after a disable and accepted from the cycle after it."""
+    apb = await start(dut)
+    cycles = CycleCount(dut)
+
+    # Load one word of each table and a valid pilot table while idle
+    await load_pilots(apb, valid_pilots())
+    for name, address, before, _ in DRAIN_WORDS:
+        assert await apb.write(address, before) == 0, f"{name} write refused while idle"
+        await expect_table_word(dut, apb, name, address, before)
+
+    for name, address, before, after in DRAIN_WORDS:
+        # Refuse a write early in the drain and one in its last cycle
+        disable, drained = await enable_and_disable(dut, apb, cycles)
+        assert await apb.write(address, after) == 1, f"{name} write accepted in cycle w + {cycles.now - disable}"
+        await expect_table_word(dut, apb, name, address, before)
+        last = disable + DRAIN_CYCLES
+        assert await write_in_cycle(dut, apb, cycles, last, address, after) == 1, \
+            f"{name} write accepted in cycle w + {DRAIN_CYCLES}"
+        await drained
+        await expect_table_word(dut, apb, name, address, before)
+        dut._log.info(f"{name}: refused in cycles w + 3 and w + {DRAIN_CYCLES}, word unchanged")
+
+        # Accept a write in the first cycle after the drain
+        disable, drained = await enable_and_disable(dut, apb, cycles)
+        error = await write_in_cycle(dut, apb, cycles, disable + DRAIN_CYCLES + 1, address, after)
+        assert error == 0, f"{name} write refused in cycle w + {DRAIN_CYCLES + 1}"
+        await drained
+        await expect_table_word(dut, apb, name, address, after)
+        dut._log.info(f"{name}: accepted in cycle w + {DRAIN_CYCLES + 1}")
+
+    # Set a sticky bit and a counter to clear in the drain
+    assert await apb.write(REGS.REG_IRQ_EN, 0) == 0
+    await pulse_events(dut, 0b1)
+    status, _ = await apb.read(REGS.REG_STATUS)
+    assert status == REGS.STATUS_DETECT, f"STATUS reads {status:#x}"
+
+    # Accept settings, W1C, counter and control writes while draining
+    disable, drained = await enable_and_disable(dut, apb, cycles)
+    packet = REGS.PKT_CP_LONG | 1 << REGS.PKT_ANT_MASK_SHIFT | 12 << REGS.PKT_NUM_DATA_SHIFT
+    timing0 = 32 | 64 << REGS.TIMING0_BACKOFF_SHIFT | 8 << REGS.TIMING0_TOL_SHIFT
+    writes = (
+        (REGS.REG_PKT, packet),
+        (REGS.REG_TIMING0, timing0),
+        (REGS.REG_SMOOTH_TAP(2, 1), 0x123),
+        (REGS.REG_DET0, 0x11 | 32 << REGS.DET0_PLATEAU_HOLD_SHIFT | 20 << REGS.DET0_CONFIRM_FRAC_SHIFT),
+        (REGS.REG_IRQ_EN, REGS.STATUS_SYNC_FAIL),
+    )
+    for address, value in writes:
+        assert await apb.write(address, value) == 0, f"write of {address:#x} refused while draining"
+        data, _ = await apb.read(address)
+        assert data == value, f"{address:#x} reads {data:#x} after a write while draining"
+    assert await apb.write(REGS.REG_COMMIT, REGS.COMMIT_COMMIT) == 0, "COMMIT refused while draining"
+    status, _ = await apb.read(REGS.REG_STATUS)
+    assert not status & REGS.STATUS_CFG_ERR, "valid set refused while draining"
+    assert int(dut.cp_long.value) == 1 and int(dut.num_data.value) == 12, "commit while draining not taken"
+    assert int(dut.nc.value) == 32 and int(dut.backoff.value) == 64
+    assert int(dut.plateau_frac.value) == 0x11, "live detector setting not taken while draining"
+    assert await apb.write(REGS.REG_STATUS, REGS.STATUS_DETECT) == 0, "W1C of STATUS refused while draining"
+    status, _ = await apb.read(REGS.REG_STATUS)
+    assert status == 0, f"STATUS reads {status:#x} after its W1C while draining"
+    data, _ = await apb.read(REGS.REG_CNT(REGS.CNT_DETECT))
+    assert data == 1, f"detect counter reads {data}"
+    assert await apb.write(REGS.REG_CNT_CLEAR, 1 << REGS.CNT_DETECT) == 0, "CNT_CLEAR refused while draining"
+    data, _ = await apb.read(REGS.REG_CNT(REGS.CNT_DETECT))
+    assert data == 0, f"detect counter reads {data} after its clear while draining"
+    assert await apb.write(REGS.REG_CTRL, 0) == 0, "CTRL write refused while draining"
+    assert await apb.write(REGS.REG_CTRL, REGS.CTRL_ENABLE) == 0, "ENABLE refused while draining"
+    data, _ = await apb.read(REGS.REG_CTRL)
+    assert data == 1 and int(dut.enable.value) == 1, "ENABLE not set by a write while draining"
+    assert int(dut.draining.value) == 1 and cycles.now < disable + DRAIN_CYCLES, "writes ran past the drain"
+    dut._log.info(f"settings, COMMIT, W1C, CNT_CLEAR and CTRL accepted by cycle w + {cycles.now - disable}")
+
+    # Refuse a table write once the drain ends with ENABLE set again
+    await drained
+    name, address, _, after = DRAIN_WORDS[0]
+    assert await apb.write(address, after ^ 0xFFFFFFFF) == 1, "table write accepted with ENABLE set"
+    await expect_table_word(dut, apb, name, address, after)
 
 
 @cocotb.test()
