@@ -7,6 +7,7 @@ module ck_regs_formal
     input logic        rst_n,
     input ck_apb_req_t apb_req,
     input ck_status_t  status,
+    input logic        draining,
     input logic [11:0] probe
 );
 
@@ -29,6 +30,7 @@ module ck_regs_formal
       .apb_req    (apb_req),
       .apb_rsp    (apb_rsp),
       .status     (status),
+      .draining   (draining),
       .enable     (enable),
       .ctx_next   (ctx_next),
       .det_par    (det_par),
@@ -125,6 +127,7 @@ module ck_regs_formal
   logic [11:0] probe_q;
   logic probe_bit_q;
   logic enable_q;
+  logic locked_q;
   logic in_reset_q;
 
   assign tables = {pilot_table, long_qpsk, long_coef, short_coef};
@@ -133,6 +136,7 @@ module ck_regs_formal
     probe_q <= probe;
     probe_bit_q <= tables[probe];
     enable_q <= enable;
+    locked_q <= enable || draining;
     in_reset_q <= !rst_n || !started;
   end
 
@@ -147,8 +151,13 @@ module ck_regs_formal
   // The proof front end reads immediate assertions only, so the checker states these again in SVA.
   always_comb begin
     if (started && rst_n && !in_reset_q) begin
-      tables_frozen : assert (!enable_q || tables[probe] == probe_bit_q);
+      tables_frozen : assert (!locked_q || tables[probe] == probe_bit_q);
       enable_needs_pilots : assert (enable_q || !enable || pilots_valid(pilot_table));
+    end
+    if (started && rst_n) begin
+      table_write_refused : assert (!(table_write && (enable || draining))
+          || (apb_rsp.pready && apb_rsp.pslverr));
+      table_write_accepted : assert (!(table_write && !enable && !draining) || !apb_rsp.pslverr);
     end
   end
 

@@ -6,6 +6,16 @@ localparam logic [APB_ADDR_W-1:0] ADDR_PKT = 12'h020;
 localparam logic [APB_ADDR_W-1:0] ADDR_TIMING0 = 12'h028;
 localparam logic [APB_ADDR_W-1:0] ADDR_TIMING1 = 12'h02C;
 
+// Name the table ranges, eight codes a word and sixteen QPSK codes a word
+localparam logic [APB_ADDR_W-1:0] ADDR_SHORT_BASE = 12'h400;
+localparam logic [APB_ADDR_W-1:0] ADDR_LONG_BASE = 12'h500;
+localparam logic [APB_ADDR_W-1:0] ADDR_QPSK_BASE = 12'h600;
+localparam logic [APB_ADDR_W-1:0] ADDR_PILOT_BASE = 12'h700;
+localparam int unsigned SHORT_BYTES = SHORT_LEN / 2;
+localparam int unsigned LONG_BYTES = FFT_N / 2;
+localparam int unsigned QPSK_BYTES = FFT_N / 4;
+localparam int unsigned PILOT_BYTES = NUM_PILOTS * 4;
+
 // Follow the APB phases of the requester
 logic setup_q;
 logic waiting_q;
@@ -95,6 +105,20 @@ assign staged_valid = num_data != 0 && ant_mask != 0 && (ant_mask & ~BUILT_ANTEN
     && search_offset >= -256 && search_offset <= 255;
 
 assign commit = write && apb_req.paddr == ADDR_COMMIT && apb_req.pstrb[0] && apb_req.pwdata[0];
+
+// Find a write to a table word
+function automatic logic in_range(input logic [APB_ADDR_W-1:0] address,
+                                  input logic [APB_ADDR_W-1:0] base, input int unsigned bytes);
+  return address >= base && 32'(address) < 32'(base) + bytes;
+endfunction
+
+logic table_write;
+
+assign table_write = access && apb_req.pwrite && apb_req.paddr[1:0] == 2'b00
+    && (in_range(apb_req.paddr, ADDR_SHORT_BASE, SHORT_BYTES)
+    || in_range(apb_req.paddr, ADDR_LONG_BASE, LONG_BYTES)
+    || in_range(apb_req.paddr, ADDR_QPSK_BASE, QPSK_BYTES)
+    || in_range(apb_req.paddr, ADDR_PILOT_BASE, PILOT_BYTES));
 
 // Check a pilot table as the enable rule reads it
 function automatic logic pilots_valid(input ck_pilot_table_t table_value);

@@ -9,6 +9,7 @@ module ck_regs_sva
     input logic            rst_n,
     input ck_apb_req_t     apb_req,
     input ck_apb_rsp_t     apb_rsp,
+    input logic            draining,
     input logic            enable,
     input ck_ctx_t         ctx_next,
     input ck_short_coef_t  short_coef,
@@ -27,21 +28,33 @@ module ck_regs_sva
   int unsigned commits_refused = 0;
   int unsigned commits_accepted = 0;
   int unsigned enabled_writes = 0;
+  int unsigned drain_writes = 0;
+  int unsigned table_writes = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
       commits_refused <= commits_refused + 32'(commit && !staged_valid);
       commits_accepted <= commits_accepted + 32'(commit && staged_valid);
       enabled_writes <= enabled_writes + 32'(write && enable);
+      drain_writes <= drain_writes + 32'(table_write && draining && !enable);
+      table_writes <= table_writes + 32'(table_write && !draining && !enable);
     end
   end
 
   // Table properties
   // The harness states these as immediate assertions, the only form the proof front end reads.
   tables_frozen : assert property (@(posedge clk) disable iff (!rst_n)
-    enable |=> $stable(short_coef) && $stable(long_coef) && $stable(long_qpsk)
+    enable || draining |=> $stable(short_coef) && $stable(long_coef) && $stable(long_qpsk)
         && $stable(pilot_table) && $stable(pilot_mask))
-  else $error("ck_regs_sva: a table changed while enabled");
+  else $error("ck_regs_sva: a table changed while enabled or draining");
+
+  table_write_refused : assert property (@(posedge clk) disable iff (!rst_n)
+    table_write && (enable || draining) |-> apb_rsp.pready && apb_rsp.pslverr)
+  else $error("ck_regs_sva: a table write accepted while enabled or draining");
+
+  table_write_accepted : assert property (@(posedge clk) disable iff (!rst_n)
+    table_write && !enable && !draining |-> !apb_rsp.pslverr)
+  else $error("ck_regs_sva: a table write refused while idle");
 
   enable_needs_pilots : assert property (@(posedge clk) disable iff (!rst_n)
     $rose(enable) |-> pilots_valid(pilot_table))

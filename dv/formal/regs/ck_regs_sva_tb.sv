@@ -4,6 +4,7 @@ module ck_regs_sva_tb;
   import ck_pkg::*;
 
   localparam int unsigned NUM_ACCESSES = 6000;
+  localparam int unsigned DRAIN_MAX = 64;
 
   localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h004;
   localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT = 12'h008;
@@ -20,6 +21,7 @@ module ck_regs_sva_tb;
   ck_apb_req_t apb_req;
   ck_apb_rsp_t apb_rsp;
   ck_status_t status;
+  logic draining;
   logic enable;
   ck_ctx_t ctx_next;
   ck_det_par_t det_par;
@@ -41,6 +43,7 @@ module ck_regs_sva_tb;
       .apb_req    (apb_req),
       .apb_rsp    (apb_rsp),
       .status     (status),
+      .draining   (draining),
       .enable     (enable),
       .ctx_next   (ctx_next),
       .det_par    (det_par),
@@ -57,6 +60,7 @@ module ck_regs_sva_tb;
       .rst_n      (rst_n),
       .apb_req    (apb_req),
       .apb_rsp    (apb_rsp),
+      .draining   (draining),
       .enable     (enable),
       .ctx_next   (ctx_next),
       .short_coef (short_coef),
@@ -69,6 +73,26 @@ module ck_regs_sva_tb;
   // Drive random events into the status port
   always @(posedge clk) begin
     status <= ck_status_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+  end
+
+  // Drain after every write that clears a set ENABLE
+  // Each drain lasts 1 to DRAIN_MAX cycles instead of the receiver's 1,024, so
+  // that table writes also land between drains. The unit sees only the level.
+  int unsigned drain_left;
+  logic disable_write;
+
+  assign disable_write = enable && apb_req.psel && apb_req.penable && apb_req.pwrite
+      && apb_req.paddr == ADDR_CTRL && apb_req.pstrb[0] && !apb_req.pwdata[0];
+  assign draining = drain_left != 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_left <= 0;
+    end else if (disable_write) begin
+      drain_left <= $urandom_range(DRAIN_MAX, 1);
+    end else if (drain_left != 0) begin
+      drain_left <= drain_left - 1;
+    end
   end
 
   // Count the setup phases sent and the ones the unit saw
@@ -200,6 +224,8 @@ module ck_regs_sva_tb;
       if (count % 1000 == 999) begin
         $display("regs_sva: %0d accesses, %0d commits refused, %0d accepted, %0d writes while enabled",
                  count + 1, u_sva.commits_refused, u_sva.commits_accepted, u_sva.enabled_writes);
+        $display("regs_sva: %0d table writes while draining, %0d while idle", u_sva.drain_writes,
+                 u_sva.table_writes);
       end
     end
 
@@ -212,6 +238,10 @@ module ck_regs_sva_tb;
     if (u_sva.commits_refused < 20 || u_sva.commits_accepted < 20 || u_sva.enabled_writes < 100) begin
       $error("regs_sva: properties not exercised (%0d refused, %0d accepted, %0d enabled writes)",
              u_sva.commits_refused, u_sva.commits_accepted, u_sva.enabled_writes);
+    end
+    if (u_sva.drain_writes < 50 || u_sva.table_writes < 100) begin
+      $error("regs_sva: table lock not exercised (%0d writes while draining, %0d while idle)",
+             u_sva.drain_writes, u_sva.table_writes);
     end
     $display("regs_sva: done");
     $finish;

@@ -7,6 +7,8 @@ access_completes
 refused_commit_keeps_set
 set_changes_on_commit
 committed_fields
+table_write_refused
+table_write_accepted
 
 [options]
 mode prove
@@ -25,6 +27,8 @@ access_completes: chformal -assert -remove c:* c:access_completes %d
 refused_commit_keeps_set: chformal -assert -remove c:* c:refused_commit_keeps_set %d
 set_changes_on_commit: chformal -assert -remove c:* c:set_changes_on_commit %d
 committed_fields: chformal -assert -remove c:* c:committed_fields %d
+table_write_refused: chformal -assert -remove c:* c:table_write_refused %d
+table_write_accepted: chformal -assert -remove c:* c:table_write_accepted %d
 
 [files]
 rtl/ck_regs_pkg.sv
