@@ -540,3 +540,19 @@ Faults at the ports
        ``refall_on_wrapped_old_check``, and ``fall_late_288``, ``_291``,
        ``_296`` and ``_301``, ``test-top-enable-small``
        ``reenable_after_aborted_search``
+   * - 9
+     - A table written in the drain after a disable. The bin store, channel
+       estimator, pilot tracker and equalizer still read the tables while
+       they finished the windows issued before the disable. A pilot moved
+       while a data symbol was stored gave that symbol 15 or 17 pilots, the
+       tracker's running pilot count fell out of step, and every later
+       packet was received wrong until reset.
+     - high
+     - The register file refuses table writes with ``pslverr`` while the
+       receiver drains, as it does while ``ENABLE`` is set, so the tables
+       stay as they were until every issued window has finished.
+     - ``test-top-enable-small`` ``table_writes_refused_in_drain`` and
+       ``table_write_at_drain_end``, ``test-top-regs-small``
+       ``tables_refused_while_draining``, ``test-regs``
+       ``tables_locked_while_draining``, the register file proofs
+       ``table_write_refused`` and ``tables_frozen``

@@ -130,7 +130,7 @@ pnr-units:
 # Every unit is a black box but the register block, whose type parameters a
 # box can't take, so it is built and kept apart. The cells left in the top
 # are the logic that no unit layout holds.
-# This logic is not laid out. In the large build it is 66 cells, 11 of them
+# This logic is not laid out. In the large build it is 120 cells, 22 of them
 # registers (make synth-glue PNR_BUILD=large), and a layout of it alone would
 # need an abstract of every unit around it. Its paths start and end in the
 # units, whose layouts time them through their port delays.

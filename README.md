@@ -195,12 +195,12 @@ names an earlier RTL.
 | Alignment overrun: a CP 64 packet at the worst accepted settings, 300 ppm, every slip holding an issue, then a 3-symbol packet | cut before an overwrite, next packet received | cut after 110 early slips with 668 data symbols delivered and the early end on the last beat, `ALIGN_OVERRUN`, counter 6 and the next packet identical to the model | RTL | `make test-top-overrun-full-small` |
 | Random packet sequences with settings committed between packets | every beat, strobe, counter and result register identical to the model | on the RTL of this release, 40 one-antenna seeds (139 decided packets, 82,176 beats) under Verilator and 8 four-antenna seeds (28 decided packets, 14,592 beats) in the simulator identical; on earlier RTL, 276 one-antenna and 17 four-antenna seeds identical, and seed `long-small-7-3` found a trigger and its false trigger in one pair, fixed in the sequencer and kept as a named case (`make test-top-random-cases-small`) | RTL | `make test-top-random-full-verilator`, `make test-top-random-full-large-1` and `-2`, part of `make test-top-random-full` |
 | Line and branch coverage and cover points | 90%, 90%, every point hit or waived | 98.1% and 94.8%, 40 tests under Verilator; cover points 73 of 75 hit, 2 waived | RTL | `make ci` (`coverage-rtl` and `coverage-points`) |
-| Synthesis, slow corner, 575 MHz, small build, current RTL | no negative slack | 619,512 cells, 100,587.9 um2; every endpoint meets, worst unit the pilot tracker at +44.6 ps | netlist | `make synth SYNTH_BUILDS=small` |
-| Synthesis, slow corner, 575 MHz, large build, current RTL | no negative slack | 1,829,624 cells, 292,548.6 um2; every endpoint meets, worst unit the pilot tracker at +61.9 ps | netlist | `make synth SYNTH_BUILDS=large` |
-| Layout of the small build, slow (WC) and fast (BC) corners, current RTL, data ports timed against the clock at the block's registers with 350 ps maximum and 50 ps minimum external delay, no drive or load modelled (interface specification, Clock and reset), `rst_n` against the `clk` port | every net routed, no DRC violation, no negative setup or hold slack | die 452.41 x 452.41 um, 672,712 cells and 22 macros, 106,135 um2, 53%; 0 DRC violations, 0 nets without wires; extracted WC setup +151.7, hold +34.8, recovery +151.7, removal +506.3 ps; BC setup +568.8, hold +0.9, recovery +802.1, removal +225.2 ps | layout | `make pnr` |
-| Small build's synthesized and routed netlists proved equal to its RTL, whole, current RTL | both proved | both equivalent, 490 s and 466 s, 22 macros compared at their pins | layout | `make equiv-top` |
-| Units of the small build laid out alone, both netlists proved | as for the large build | 15 of 15 units pass (0 DRC, no negative slack, both proofs), lowest BC hold +9.7 ps (detector); fine timing (218,068 cells, WC setup +285.7, BC hold +12.8 ps, proofs 169 s and 209 s) was laid out and proved on the RTL of this release, the other units are unchanged since their runs | layout | `make pnr-units PNR_BUILD=small` |
-| Units of the large build laid out alone on the current RTL, from one `syn/config.mk` and SDC, both netlists of each proved equal to its RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, both proofs | 15 of 15 units pass, each 0 DRC with both proofs equivalent; worst WC hold +19.5 ps (detector), worst BC hold +7.2 ps (fine timing); per unit below. Fine timing was laid out and proved on the RTL of this release (proofs 1,240 s and 1,125 s), the other fourteen units are unchanged since their runs | layout | `make pnr-units PNR_BUILD=large` |
+| Synthesis, slow corner, 575 MHz, small build, current RTL | no negative slack | 612,714 cells, 99,869.5 um2; every endpoint meets, worst unit the channel estimator at +51.1 ps | netlist | `make synth SYNTH_BUILDS=small` |
+| Synthesis, slow corner, 575 MHz, large build, current RTL | no negative slack | 1,827,736 cells, 292,306.4 um2; every endpoint meets, worst unit the pilot tracker at +56.7 ps | netlist | `make synth SYNTH_BUILDS=large` |
+| Layout of the small build, slow (WC) and fast (BC) corners, current RTL, data ports timed against the clock at the block's registers with 350 ps maximum and 50 ps minimum external delay, no drive or load modelled (interface specification, Clock and reset), `rst_n` against the `clk` port | every net routed, no DRC violation, no negative setup or hold slack | die 450.82 x 450.82 um, 711,478 cells and 22 macros, 109,048 um2, 55%; 0 DRC violations, 0 nets without wires; extracted WC setup +147.8, hold +42.5, recovery +182.9, removal +472.3 ps; BC setup +549.5, hold +0.2, recovery +753.4, removal +215.1 ps | layout | `make pnr` |
+| Small build's synthesized and routed netlists proved equal to its RTL, whole, current RTL | both proved | both equivalent, 211 s and 304 s, 22 macros compared at their pins | layout | `make equiv-top` |
+| Units of the small build laid out alone, both netlists proved | as for the large build | 15 of 15 units pass (0 DRC, no negative slack, both proofs), lowest BC hold +9.7 ps (detector); the register file (74,148 cells, WC setup +218.8, BC hold +19.2 ps, proofs 17 s and 16 s) was laid out and proved on the RTL of this release, and the other units' RTL is unchanged since their runs | layout | `make pnr-units PNR_BUILD=small` |
+| Units of the large build laid out alone on the current RTL, from one `syn/config.mk` and SDC, both netlists of each proved equal to its RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, both proofs | 15 of 15 units pass, each 0 DRC with both proofs equivalent; worst WC hold +19.5 ps (detector), worst BC hold +7.2 ps (fine timing); per unit below. The register file was laid out and proved on the RTL of this release (proofs 12 s and 12 s), and the other fourteen units' RTL is unchanged since their runs | layout | `make pnr-units PNR_BUILD=large` |
 | Synthesized small netlist, single packet test, current RTL | every beat identical to the model | 576 of 576 beats identical, results and strobes match | netlist | `make gate-test` |
 | Synthesized small netlist started from unknown values, current RTL | every control output known and idle after reset | 0 unknown and 0 active samples through 16 reset cycles and 64 idle cycles | netlist | `make gate-reset` |
 | `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 28.1 minutes and 190.6 minutes of CPU on this 8-core machine with nothing else running (test-ci 55.5, formal 51.5, coverage-rtl 48.8, mutants 27.5, lint 6.8, elab 0.5); 907 checks passed, 0 failed, 0 known. Misses the CPU budget (known issues) | CI | `make ci` |
@@ -222,7 +222,7 @@ for all four.
 | bin_store (16 RAMs) | 19,079 | 200.71 | 813.5 / 32.4 | 970.0 / 11.6 | 1050.7 / 105.9 | 1198.3 / 65.5 |
 | rx_ctrl | 39,318 | 134.46 | 183.2 / 33.2 | 701.3 / 18.3 | 685.9 / 116.3 | 1043.1 / 55.3 |
 | derotate | 37,997 | 156.86 | 344.4 / 50.5 | 969.9 / 12.6 | 975.3 / 188.2 | 1180.7 / 93.0 |
-| regs | 64,859 | 195.03 | 230.7 / 43.8 | 629.9 / 17.6 | 371.9 / 169.6 | 879.5 / 80.2 |
+| regs | 64,239 | 195.10 | 243.8 / 38.0 | 641.8 / 17.2 | 264.8 / 126.8 | 829.5 / 60.6 |
 | pilot_track | 61,259 | 206.10 | 260.5 / 30.9 | 852.9 / 13.1 | 960.9 / 191.6 | 1175.3 / 89.2 |
 | fft (2 RAMs) | 80,651 | 235.00 | 304.4 / 39.4 | 986.1 / 12.4 | 830.2 / 236.1 | 1095.1 / 108.6 |
 | equalize | 88,554 | 241.53 | 271.8 / 45.4 | 893.5 / 10.4 | 1043.6 / 205.2 | 1213.7 / 101.0 |
@@ -322,16 +322,16 @@ also in `dv/known_failures.txt`.
   speed, but the budget is not met as measured. `make ci` has not been
   run on a 2-core machine, where these figures suggest about 95 minutes,
   inside CI's two-hour limit, an estimate and not a measurement.
-- The small build's fast-corner hold slack is +0.9 ps beyond the 20 ps hold
-  uncertainty (`make pnr`), on the write data from the derotator into an
-  alignment buffer RAM, and each layout figure comes from one run. A larger
-  hold repair margin would widen it, but every unit layout would have to be
-  rerun with it.
+- The small build's fast-corner hold slack is +0.2 ps beyond the 20 ps hold
+  uncertainty (`make pnr`), on the write data from the equalizer into an
+  output buffer RAM, and each layout figure comes from one run. The whole
+  build's hold repair aims 30 ps above the global-route estimate, and the
+  extracted slack at that RAM still came out this thin.
 - A whole-build proof needs about 12 GB of memory; two tries on a
   loaded machine were stopped by the kernel's memory limit and gave no
   answer.
 - The top-level glue between the units of the large build is not laid out.
-  It is 67 cells, 11 of them registers (`make synth-glue PNR_BUILD=large`),
+  It is 120 cells, 22 of them registers (`make synth-glue PNR_BUILD=large`),
   its paths start and end in units whose own layouts time them through their
   port delays, and laying it out alone would need an abstract of every unit.
 - `make pnr` merges the GDS (`6_final.gds`) from the ASAP7 cell layouts, but
