@@ -161,9 +161,19 @@ def shift_packet(packet, cycles, samples):
     return packet
 
 
+def stretch_tables(tables, index):
+    """Table set of enabled stretch index, from one set or a list of sets whose last entry stays."""
+    if isinstance(tables, (list, tuple)):
+        return tables[min(index, len(tables) - 1)]
+    return tables
+
+
 def receive(samples, tables, configs, ready=None, enable=None):
     """Receive a capture under an ENABLE pattern with the disable, drain and resume rules.
 
+    tables is one table set, or a list with one set per enabled stretch,
+    entry 0 from reset and entry i from the i-th resume on, because software
+    can write the tables only while the receiver is disabled and drained.
     Pairs of cycles with ENABLE low are not taken. Each enabled stretch is
     received on the pairs taken so far, so the detector's windows span the
     stretches as the pairs enter it, and searches from the resume cycle.
@@ -197,7 +207,8 @@ def receive(samples, tables, configs, ready=None, enable=None):
         last = min(int(pair_of[min(end, pairs - 1)]) + 1 + LOOKAHEAD_PAIRS, len(kept[0]) // 2)
         shift = begin - int(pair_of[begin])
         done = len([p for p in result.packets if p.decided is not None])
-        part = receiver.receive_packets(kept[:, :2 * last], tables, configs[min(done, len(configs) - 1):],
+        part = receiver.receive_packets(kept[:, :2 * last], stretch_tables(tables, index),
+                                        configs[min(done, len(configs) - 1):],
                                         search=2 * int(pair_of[begin]), origins=history)
         events = [(kind, sample + 2 * shift, leave_cycle(kind, sample, hold) + shift) for kind, sample in part.events]
         packets = [shift_packet(packet, shift, 2 * shift) for packet in part.packets]

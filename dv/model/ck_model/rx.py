@@ -296,11 +296,16 @@ def receive_packets(samples, tables, configs, ready=None, enable=None, search=0,
     mask holds from the start. The detector searches from sample search.
     origins lists the acquisitions before it as ``acquire`` takes them, and
     the result's origins list them with the acquisitions of this capture.
+    tables is one table set, or a list with one set per enabled stretch as
+    ``enable.receive`` takes it. Without a disable only its first entry is
+    used.
     """
     configs = list(configs)
     if _low_cycles(enable):
         from . import enable as enabling
         return enabling.receive(samples, tables, configs, ready, enable)
+    if isinstance(tables, (list, tuple)):
+        tables = tables[0]
     count = np.atleast_2d(np.asarray(samples)).shape[1]
     norm = normalizer(tables.pilot_bins)
     result = RxResult(saturated=saturated_pairs(samples, configs[0].ant_mask))
