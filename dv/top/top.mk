@@ -89,6 +89,9 @@ $(eval $(call top_run,enable,large,test_top_enable,^(?!.*pilot_table_rewrite_in_
 # runs alone and outside CI until the fault is fixed.
 $(eval $(call top_run,pilot-drain,small,test_top_enable,pilot_table_rewrite_in_drain,TOP_KNOWN_FAILING))
 
+# Table writes in the drain after a disable, refused, then made after the drain for the next packet
+$(eval $(call top_run,drain-tables,small,test_top_drain_tables,.))
+
 # Every sweep offset, 72 points against the 21 of the CI run, so it runs outside CI
 .PHONY: test-top-enable-full-small
 test-top-enable-full-small:
