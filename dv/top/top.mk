@@ -84,6 +84,9 @@ $(eval $(call top_run,tone,small,test_top_acquisition,tone_))
 $(eval $(call top_run,enable,small,test_top_enable,.))
 $(eval $(call top_run,enable,large,test_top_enable,.,TOP_LARGE_REPEATS))
 
+# Table writes in the drain after a disable, refused, then made after the drain for the next packet
+$(eval $(call top_run,drain-tables,small,test_top_drain_tables,.))
+
 # Every sweep offset, 72 points against the 21 of the CI run, so it runs outside CI
 .PHONY: test-top-enable-full-small
 test-top-enable-full-small:
