@@ -551,8 +551,9 @@ Faults at the ports
      - The register file refuses table writes with ``pslverr`` while the
        receiver drains, as it does while ``ENABLE`` is set, so the tables
        stay as they were until every issued window has finished.
-     - ``test-top-enable-small`` ``table_writes_refused_in_drain`` and
-       ``table_write_at_drain_end``, ``test-top-regs-small``
-       ``tables_refused_while_draining``, ``test-regs``
-       ``tables_locked_while_draining``, the register file proofs
-       ``table_write_refused`` and ``tables_frozen``
+     - ``test-top-drain-tables-small`` ``pilot_move_refused_in_drain`` and
+       ``every_table_word_refused_in_drain``, ``test-top-enable-small``
+       ``table_writes_refused_in_drain`` and ``table_write_at_drain_end``,
+       ``test-top-regs-small`` ``tables_refused_while_draining``,
+       ``test-regs`` ``tables_locked_while_draining``, the register file
+       proofs ``table_write_refused`` and ``tables_frozen``
