@@ -4,9 +4,10 @@ import dataclasses
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles
 
 import top_packets as tp
+from top_apb import Timed, accesses_at
 from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, STATE_SEARCH, configure, model_tables, table_words,
                         wait_beats)
 from top_env import NUM_ANT, REGS, Runner, check_assertions, start
@@ -76,45 +77,17 @@ async def access_at(dut, origin, accesses, what, answered=None):
     the cycles rise by at least two. answered, when given, is called with
     the answers so far after each access.
     """
-    answers = []
-    selected = False
-    await FallingEdge(dut.clk)
-    for n, (cycle, address, data) in enumerate(accesses):
-        target = origin + cycle
-        if not selected:
-            assert int(dut.cycle.value) < target - 1, f"testbench: {what}: access at model cycle {cycle} is too late"
-            while int(dut.cycle.value) < target - 1:
-                await FallingEdge(dut.clk)
+    timed = [Timed(cycle, address, 0 if data is None else data, write=data is not None)
+             for cycle, address, data in accesses]
 
-        # Drive the setup phase
-        dut.psel.value = 1
-        dut.penable.value = 0
-        dut.pwrite.value = int(data is not None)
-        dut.paddr.value = address
-        dut.pwdata.value = 0 if data is None else data
-        dut.pstrb.value = 0 if data is None else 0xF
-        dut.pprot.value = 0
-        await FallingEdge(dut.clk)
-        assert int(dut.cycle.value) == target, f"testbench: {what}: access phase missed model cycle {cycle}"
-
-        # Sample the response in the access phase
-        dut.penable.value = 1
-        await Timer(1, unit="ps")
-        assert int(dut.pready.value) == 1, f"{what}: pready low in the access phase at model cycle {cycle}"
-        assert dut.pslverr.value.is_resolvable and dut.prdata.value.is_resolvable, (
-            f"{what}: unknown pslverr or prdata at model cycle {cycle}")
-        answers.append((int(dut.pslverr.value), int(dut.prdata.value)))
-        await FallingEdge(dut.clk)
+    # Check that writes return a known prdata too
+    def check(answers):
+        cycle = accesses[len(answers) - 1][0]
+        assert answers[-1][1] is not None, f"{what}: unknown pslverr or prdata at model cycle {cycle}"
         if answered is not None:
             answered(answers)
 
-        # Keep the select when the next access follows at once
-        following = accesses[n + 1][0] if n + 1 < len(accesses) else None
-        dut.penable.value = 0
-        selected = following == cycle + STEP
-        if not selected:
-            dut.psel.value = 0
-    return answers
+    return await accesses_at(dut, timed, what, origin, check)
 
 
 def writes_from(first, words):

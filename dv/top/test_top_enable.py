@@ -5,9 +5,10 @@ import os
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles
 
 import top_packets as tp
+from top_apb import Timed, accesses_at
 from top_checks import (BUILD_MASK, DRAIN_MARGIN, QUIET_CYCLES, STATE_SEARCH, collect_beats, configure,
                         model_tables, table_words)
 from top_env import NUM_ANT, REGS, Apb, Runner, check_assertions, start
@@ -116,41 +117,18 @@ async def write_ctrl(dut, origin, writes, what, address=REGS.REG_CTRL, refused=(
     """
     places = [f"{entry[0]}:{entry[2] if len(entry) > 2 else address:#05x}" for entry in writes]
     dut._log.info(f"{what}: writes at model cycle:address {places}, refused at {sorted(refused)}")
-    selected = False
-    await FallingEdge(dut.clk)
-    for n, entry in enumerate(writes):
-        cycle, value = entry[:2]
-        target_address = entry[2] if len(entry) > 2 else address
-        target = origin + cycle
-        if not selected:
-            assert int(dut.cycle.value) < target - 1, f"testbench: {what}: write at {cycle} placed too late"
-            while int(dut.cycle.value) < target - 1:
-                await FallingEdge(dut.clk)
-            dut.psel.value = 1
-            dut.penable.value = 0
-            dut.pwrite.value = 1
-            dut.pstrb.value = 0xF
-            dut.pprot.value = 0
-        dut.paddr.value = target_address
-        dut.pwdata.value = value
-        await FallingEdge(dut.clk)
-        assert int(dut.cycle.value) == target, f"testbench: {what}: access phase missed cycle {cycle}"
-        dut.penable.value = 1
-        await Timer(1, unit="ps")
-        assert int(dut.pready.value) == 1, f"{what}: pready low in the access phase at {cycle}"
-        error = int(dut.pslverr.value)
-        if cycle in refused:
-            assert error == 1, f"{what}: write {target_address:#05x} at {cycle} accepted, pslverr expected"
-        else:
-            assert error == 0, f"{what}: write {target_address:#05x} at {cycle} refused"
-        await FallingEdge(dut.clk)
+    accesses = [Timed(entry[0], entry[2] if len(entry) > 2 else address, entry[1]) for entry in writes]
 
-        # Start the next write's setup phase at once when it follows two cycles later
-        following = writes[n + 1][0] if n + 1 < len(writes) else None
-        dut.penable.value = 0
-        selected = following == cycle + 2
-        if not selected:
-            dut.psel.value = 0
+    # Check each write's pslverr as it completes
+    def answered(answers):
+        access = accesses[len(answers) - 1]
+        error, _ = answers[-1]
+        if access.cycle in refused:
+            assert error == 1, f"{what}: write {access.address:#05x} at {access.cycle} accepted, pslverr expected"
+        else:
+            assert error == 0, f"{what}: write {access.address:#05x} at {access.cycle} refused"
+
+    await accesses_at(dut, accesses, what, origin, answered)
 
 
 def port_strobes(runner, run_id, origin):

@@ -7,7 +7,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 @dataclass
 class Timed:
-    """One APB access whose access phase falls in a harness cycle (the harness output cycle)."""
+    """One APB access whose access phase falls in a harness cycle (the harness output cycle), or that many cycles
+    after an origin."""
     cycle: int
     address: int
     data: int = 0
@@ -36,17 +37,18 @@ async def wait_for_cycle(dut, cycle, what):
     assert int(dut.cycle.value) == cycle, f"testbench: {what}: stepped past cycle {cycle}"
 
 
-async def accesses_at(dut, accesses, what):
+async def accesses_at(dut, accesses, what, origin=0, answered=None):
     """Run accesses in order, each access phase in its own cycle, and return (pslverr, prdata) of each.
 
-    Accesses lie two or more cycles apart. Two cycles apart, the next setup phase follows the access phase
-    directly, so psel stays high.
+    Access cycles count from origin, a harness cycle. Accesses lie two or more cycles apart. Two cycles apart,
+    the next setup phase follows the access phase directly, so psel stays high. answered, when given, is called
+    with the answers so far after each access.
     """
     results = []
     selected = False
     for n, access in enumerate(accesses):
         if not selected:
-            await wait_for_cycle(dut, access.cycle - 1, what)
+            await wait_for_cycle(dut, origin + access.cycle - 1, what)
             dut.psel.value = 1
         dut.penable.value = 0
         dut.pwrite.value = int(access.write)
@@ -57,7 +59,8 @@ async def accesses_at(dut, accesses, what):
 
         # Drive the access phase and sample the response before its closing edge
         await FallingEdge(dut.clk)
-        assert int(dut.cycle.value) == access.cycle, f"testbench: {what}: access phase missed cycle {access.cycle}"
+        assert int(dut.cycle.value) == origin + access.cycle, (
+            f"testbench: {what}: access phase missed cycle {access.cycle}")
         dut.penable.value = 1
         await Timer(1, unit="ps")
         ready = int(dut.pready.value)
@@ -78,4 +81,6 @@ async def accesses_at(dut, accesses, what):
         assert error is not None and (access.write or data is not None), (
             f"{what}: {kind} {access.address:#05x} in cycle {access.cycle}: unknown pslverr or prdata")
         results.append((error, data))
+        if answered is not None:
+            answered(results)
     return results
