@@ -194,7 +194,7 @@ names an earlier RTL.
 | Symbol buffer stall without a drop, CP 64 and CP 128 | doc/interface.rst | 374 and 438 cycles from any start, one more drops | RTL, both builds | `make test-top-stall-small` and the `-large` stall targets |
 | Alignment overrun: a CP 64 packet at the worst accepted settings, 300 ppm, every slip holding an issue, then a 3-symbol packet | cut before an overwrite, next packet received | cut after 110 early slips with 668 data symbols delivered and the early end on the last beat, `ALIGN_OVERRUN`, counter 6 and the next packet identical to the model | RTL | `make test-top-overrun-full-small` |
 | Random packet sequences with settings committed between packets | every beat, strobe, counter and result register identical to the model | on the RTL of this release, 40 one-antenna seeds (139 decided packets, 82,176 beats) under Verilator and 8 four-antenna seeds (28 decided packets, 14,592 beats) in the simulator identical; on earlier RTL, 276 one-antenna and 17 four-antenna seeds identical, and seed `long-small-7-3` found a trigger and its false trigger in one pair, fixed in the sequencer and kept as a named case (`make test-top-random-cases-small`) | RTL | `make test-top-random-full-verilator`, `make test-top-random-full-large-1` and `-2`, part of `make test-top-random-full` |
-| Line and branch coverage and cover points | 90%, 90%, every point hit or waived | 98.1% and 94.8%, 40 tests under Verilator; cover points 73 of 75 hit, 2 waived | RTL | `make ci` (`coverage-rtl` and `coverage-points`) |
+| Line and branch coverage and cover points | 90%, 90%, every point hit or waived | 98.1% and 94.8%, 41 tests under Verilator; cover points 74 of 76 hit, 2 waived | RTL | `make ci` (`coverage-rtl` and `coverage-points`) |
 | Synthesis, slow corner, 575 MHz, small build, current RTL | no negative slack | 612,714 cells, 99,869.5 um2; every endpoint meets, worst unit the channel estimator at +51.1 ps | netlist | `make synth SYNTH_BUILDS=small` |
 | Synthesis, slow corner, 575 MHz, large build, current RTL | no negative slack | 1,827,736 cells, 292,306.4 um2; every endpoint meets, worst unit the pilot tracker at +56.7 ps | netlist | `make synth SYNTH_BUILDS=large` |
 | Layout of the small build, slow (WC) and fast (BC) corners, current RTL, data ports timed against the clock at the block's registers with 350 ps maximum and 50 ps minimum external delay, no drive or load modelled (interface specification, Clock and reset), `rst_n` against the `clk` port | every net routed, no DRC violation, no negative setup or hold slack | die 450.82 x 450.82 um, 711,478 cells and 22 macros, 109,048 um2, 55%; 0 DRC violations, 0 nets without wires; extracted WC setup +147.8, hold +42.5, recovery +182.9, removal +472.3 ps; BC setup +549.5, hold +0.2, recovery +753.4, removal +215.1 ps | layout | `make pnr` |
@@ -203,7 +203,7 @@ names an earlier RTL.
 | Units of the large build laid out alone on the current RTL, from one `syn/config.mk` and SDC, both netlists of each proved equal to its RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC, both proofs | 15 of 15 units pass, each 0 DRC with both proofs equivalent; worst WC hold +19.5 ps (detector), worst BC hold +7.2 ps (fine timing); per unit below. The register file was laid out and proved on the RTL of this release (proofs 12 s and 12 s), and the other fourteen units' RTL is unchanged since their runs | layout | `make pnr-units PNR_BUILD=large` |
 | Synthesized small netlist, single packet test, current RTL | every beat identical to the model | 576 of 576 beats identical, results and strobes match | netlist | `make gate-test` |
 | Synthesized small netlist started from unknown values, current RTL | every control output known and idle after reset | 0 unknown and 0 active samples through 16 reset cycles and 64 idle cycles | netlist | `make gate-reset` |
-| `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 28.1 minutes and 190.6 minutes of CPU on this 8-core machine with nothing else running (test-ci 55.5, formal 51.5, coverage-rtl 48.8, mutants 27.5, lint 6.8, elab 0.5); 907 checks passed, 0 failed, 0 known. Misses the CPU budget (known issues) | CI | `make ci` |
+| `make ci` wall time and CPU | half an hour on 8 cores, under 120 minutes of CPU | 14.1 minutes and 99.8 minutes of CPU on this 8-core machine with nothing else running (formal 29.4, test-ci 26.8, coverage-rtl 25.5, mutants 12.8, lint 4.9, elab 0.3); 920 checks passed, 0 failed, 0 known | CI | `make ci` |
 
 Units of the large build laid out alone (`make equiv-<unit> PNR_BUILD=large`,
 run through `make pnr-units PNR_BUILD=large`). Slack in ps as the layout
@@ -315,13 +315,13 @@ also in `dv/known_failures.txt`.
   disable, reset, stall, gap and slip tests run in `make
   test-top-large-repeats` outside CI, and the four-antenna top does not run
   under Verilator because its model takes over 2,000 s of CPU to build.
-- `make ci` took 190.6 minutes of CPU on a quiet 8-core machine, over the
-  120-minute budget. Its formal step, whose proofs and RTL have not
-  changed since an earlier run that took 84.9 minutes of CPU in all, took
-  51.5 minutes against 18.5 there, so most of the rise is the machine's
-  speed, but the budget is not met as measured. `make ci` has not been
-  run on a 2-core machine, where these figures suggest about 95 minutes,
-  inside CI's two-hour limit, an estimate and not a measurement.
+- The CPU time of `make ci` depends on the machine more than on the
+  suite: an earlier run of nearly the same suite on this kind of 8-core
+  machine took 190.6 minutes of CPU, against 99.8 now, so the 120-minute
+  budget is met only on a machine as fast as the one measured. `make ci`
+  has not been run on a 2-core machine; these figures suggest 50 to 95
+  minutes there, inside CI's two-hour limit, an estimate and not a
+  measurement.
 - The small build's fast-corner hold slack is +0.2 ps beyond the 20 ps hold
   uncertainty (`make pnr`), on the write data from the equalizer into an
   output buffer RAM, and each layout figure comes from one run. The whole
