@@ -2,7 +2,9 @@
 
 from dataclasses import dataclass
 
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from top_env import access_phase, drive_setup
 
 
 @dataclass
@@ -50,22 +52,13 @@ async def accesses_at(dut, accesses, what, origin=0, answered=None):
         if not selected:
             await wait_for_cycle(dut, origin + access.cycle - 1, what)
             dut.psel.value = 1
-        dut.penable.value = 0
-        dut.pwrite.value = int(access.write)
-        dut.paddr.value = access.address
-        dut.pwdata.value = access.data & 0xFFFFFFFF
-        dut.pstrb.value = access.strobe if access.write else 0
-        dut.pprot.value = 0
+        drive_setup(dut, access.address, access.data, access.write, access.strobe, 0)
 
         # Drive the access phase and sample the response before its closing edge
         await FallingEdge(dut.clk)
         assert int(dut.cycle.value) == origin + access.cycle, (
             f"testbench: {what}: access phase missed cycle {access.cycle}")
-        dut.penable.value = 1
-        await Timer(1, unit="ps")
-        ready = int(dut.pready.value)
-        error = int(dut.pslverr.value) if dut.pslverr.value.is_resolvable else None
-        data = int(dut.prdata.value) if dut.prdata.value.is_resolvable else None
+        ready, data, error = await access_phase(dut)
         await FallingEdge(dut.clk)
 
         # End the transfer, or keep psel for a next access two cycles later

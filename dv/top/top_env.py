@@ -58,6 +58,26 @@ def unpack_lanes(tdata):
     return lanes
 
 
+def drive_setup(dut, address, data, write, strobe, prot):
+    """Drive an APB setup phase's address, data and controls, penable low; psel is the caller's."""
+    dut.penable.value = 0
+    dut.pwrite.value = int(write)
+    dut.paddr.value = address
+    dut.pwdata.value = data & 0xFFFFFFFF
+    dut.pstrb.value = strobe if write else 0
+    dut.pprot.value = prot
+
+
+async def access_phase(dut):
+    """Raise penable and return pready, prdata and pslverr as the access phase shows them, None where unknown."""
+    dut.penable.value = 1
+    await Timer(1, unit="ps")
+    ready = int(dut.pready.value)
+    data = int(dut.prdata.value) if dut.prdata.value.is_resolvable else None
+    error = int(dut.pslverr.value) if dut.pslverr.value.is_resolvable else None
+    return ready, data, error
+
+
 class Apb:
     """APB4 master on the harness pins, one access at a time, no wait states expected."""
 
@@ -70,18 +90,9 @@ class Apb:
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.psel.value = 1
-        dut.penable.value = 0
-        dut.pwrite.value = int(write)
-        dut.paddr.value = address
-        dut.pwdata.value = data & 0xFFFFFFFF
-        dut.pstrb.value = strobe if write else 0
-        dut.pprot.value = self.rng.randrange(8)
+        drive_setup(dut, address, data, write, strobe, self.rng.randrange(8))
         await FallingEdge(dut.clk)
-        dut.penable.value = 1
-        await Timer(1, unit="ps")
-        ready = int(dut.pready.value)
-        rdata = int(dut.prdata.value) if dut.prdata.value.is_resolvable else None
-        error = int(dut.pslverr.value) if dut.pslverr.value.is_resolvable else None
+        ready, rdata, error = await access_phase(dut)
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.psel.value = 0
